@@ -163,57 +163,57 @@ package km_pkg;
   // Configuration bundle from the register file to the datapath (static while armed)
   // ---------------------------------------------------------------------------------------------
   typedef struct packed {
-    logic                                falling_a;
-    logic                                falling_b;
-    logic [OFFSET_W-1:0]                 offset_a;
-    logic [OFFSET_W-1:0]                 offset_b;
-    logic [PERIOD_W-1:0]                 min_period;
-    logic [PERIOD_W-1:0]                 max_period;
-    logic [DATA_W-1:0]                   dc_mask;
-    logic [NUM_COND-1:0][DATA_W-1:0]     cond_qmask;
-    logic [NUM_COND-1:0][DATA_W-1:0]     cond_qvalue;
-    logic [NUM_COND-1:0][DATA_W-1:0]     cond_dcmask;
-    logic [DATA_W-1:0]                   start_mask;
-    logic [DATA_W-1:0]                   start_value;
-    logic [NUM_CAUSES-1:0]               trig_enable;
-    logic [15:0]                         pre_trig;
-    logic [POST_LEN_W-1:0]               post_len;
+    logic                            falling_a;
+    logic                            falling_b;
+    logic [OFFSET_W-1:0]             offset_a;
+    logic [OFFSET_W-1:0]             offset_b;
+    logic [PERIOD_W-1:0]             min_period;
+    logic [PERIOD_W-1:0]             max_period;
+    logic [DATA_W-1:0]               dc_mask;
+    logic [NUM_COND-1:0][DATA_W-1:0] cond_qmask;
+    logic [NUM_COND-1:0][DATA_W-1:0] cond_qvalue;
+    logic [NUM_COND-1:0][DATA_W-1:0] cond_dcmask;
+    logic [DATA_W-1:0]               start_mask;
+    logic [DATA_W-1:0]               start_value;
+    logic [NUM_CAUSES-1:0]           trig_enable;
+    logic [15:0]                     pre_trig;
+    logic [POST_LEN_W-1:0]           post_len;
   } cfg_t;
 
   // ---------------------------------------------------------------------------------------------
   // Status and results bundle from the datapath to the register file (read-only registers)
   // ---------------------------------------------------------------------------------------------
   typedef struct packed {
-    mon_state_e                          state;
-    logic                                started_a;
-    logic                                started_b;
-    logic                                align_lost;
-    logic                                triggered;
-    logic                                capturing;
-    logic                                readout_busy;
-    logic                                locked_a;
-    logic                                locked_b;
-    logic [NUM_EVENTS-1:0]               events;
-    logic [COUNT_W-1:0]                  div_index;
-    logic [DATA_W-1:0]                   div_a;
-    logic [DATA_W-1:0]                   div_b;
-    logic [DATA_W-1:0]                   div_diff;
-    logic [COUNT_W-1:0]                  pair_count;
-    logic [COUNT_W-1:0]                  mismatch_count;
-    logic [COUNT_W-1:0]                  cycles_a;
-    logic [COUNT_W-1:0]                  cycles_b;
-    logic [VCOUNT_W-1:0]                 viol_count_a;
-    logic [VCOUNT_W-1:0]                 viol_count_b;
-    logic [SKEW_W-1:0]                   skew_now;
-    logic [SKEW_W-1:0]                   skew_min;
-    logic [SKEW_W-1:0]                   skew_max;
-    logic [COUNT_W-1:0]                  timeout_a_cycles;
-    logic [COUNT_W-1:0]                  timeout_b_cycles;
-    logic [NUM_CAUSES-1:0]               trig_cause;
-    logic [COUNT_W-1:0]                  trig_index;
-    logic [15:0]                         pre_count;
-    logic [POST_LEN_W-1:0]               post_count;
-    end_reason_e                         end_reason;
+    mon_state_e            state;
+    logic                  started_a;
+    logic                  started_b;
+    logic                  align_lost;
+    logic                  triggered;
+    logic                  capturing;
+    logic                  readout_busy;
+    logic                  locked_a;
+    logic                  locked_b;
+    logic [NUM_EVENTS-1:0] events;
+    logic [COUNT_W-1:0]    div_index;
+    logic [DATA_W-1:0]     div_a;
+    logic [DATA_W-1:0]     div_b;
+    logic [DATA_W-1:0]     div_diff;
+    logic [COUNT_W-1:0]    pair_count;
+    logic [COUNT_W-1:0]    mismatch_count;
+    logic [COUNT_W-1:0]    cycles_a;
+    logic [COUNT_W-1:0]    cycles_b;
+    logic [VCOUNT_W-1:0]   viol_count_a;
+    logic [VCOUNT_W-1:0]   viol_count_b;
+    logic [SKEW_W-1:0]     skew_now;
+    logic [SKEW_W-1:0]     skew_min;
+    logic [SKEW_W-1:0]     skew_max;
+    logic [COUNT_W-1:0]    timeout_a_cycles;
+    logic [COUNT_W-1:0]    timeout_b_cycles;
+    logic [NUM_CAUSES-1:0] trig_cause;
+    logic [COUNT_W-1:0]    trig_index;
+    logic [15:0]           pre_count;
+    logic [POST_LEN_W-1:0] post_count;
+    end_reason_e           end_reason;
   } results_t;
 
 endpackage
