@@ -1,0 +1,2 @@
+`verilator_config
+// Lint waivers for the whole-design -Wall run, each with its reason.
