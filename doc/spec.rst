@@ -168,7 +168,8 @@ the skew just after its own push.
 
 Alignment. While ``|skew| <= MAX_SKEW`` the sides are aligned. A push that would make ``|skew|`` equal
 MAX_SKEW+1 loses alignment: the entry is still pushed, ALIGN_LOST is set (sticky until the next arm, one
-``lost_event`` pulse), and no pair and no mismatch is produced from then on.
+``lost_event`` pulse), and no pair and no mismatch is produced from then on. For a losing push in cycle *t*,
+STATUS.ALIGN_LOST and the ``lost_event`` pulse are in cycle *t+1*, so the ALIGN_LOST event is set from *t+2*.
 
 Pop. One entry leaves per cycle at most, decided from the FIFO state at the start of the cycle:
 
@@ -259,7 +260,10 @@ while the capture is open is a candidate.
 * A timeout of either side while triggered, or in the cycle of a timeout-caused trigger, ends the capture
   (TIMEOUT); DISARM while triggered ends it (DISARM). A record presented in the cycle of such an end is not
   written.
-* At the end: CAPTURE_DONE event; the monitor returns to IDLE; the readout finishes what was written.
+* At the end: the capture reports it (``o_done``) in the cycle after the *ending cycle* (the cycle of the last
+  write, of the overflowing record, of the timeout pulse or of the DISARM pulse); the monitor is IDLE and the
+  CAPTURE_DONE (and OVERFLOW) events are set from the cycle after that, two cycles after the ending cycle. The
+  front ends stay armed until then. The readout finishes what was written.
 
 PRE_TRIG is at most DEPTH-1, so the trigger record always fits. Pre-trigger records are behind the read pointer
 from the trigger on, so no write can reach them.
@@ -322,7 +326,9 @@ records the comparator had produced before that cycle (for a MISMATCH trigger, t
 ``o_trigger`` and the TRIGGERED event are high from the next cycle.
 
 Events (EVENTS, write 1 to clear; IRQ_ENABLE has the same layout; ``o_irq`` = OR of EVENTS & IRQ_ENABLE). Each is
-set in the cycle after its source; a set wins over a clear in the same cycle. ARM clears them all.
+set in the cycle after its source; a set wins over a clear in the same cycle. ARM clears them all. A write of 1
+to an EVENTS bit acts like a CMD bit: the clear is a pulse in the cycle right after the write edge, so the bit
+reads 0 (and ``o_irq`` drops) from the cycle after that pulse.
 
 === ============== ===========================================================================================
 bit event          set by

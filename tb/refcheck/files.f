@@ -1,0 +1,3 @@
+rtl/km_pkg.sv
+tb/top/km_ref_pkg.sv
+tb/refcheck/tb_refcheck.sv

@@ -1,0 +1,4 @@
+-f rtl/sim.f
+tb/top/km_ref_pkg.sv
+tb/top/km_tb_pkg.sv
+tb/top/tb_top.sv
