@@ -1,0 +1,787 @@
+// One register file with an AXI4-Lite master (random VALID/READY timing on all five channels), random
+// result inputs, and a cycle-by-cycle check of responses, read data, o_cfg and command pulses.
+module ar_env
+  import km_pkg::*;
+  import ar_model_pkg::*;
+#(
+    parameter int unsigned WIDTH       = 32,
+    parameter int unsigned FILTER_LEN  = 3,
+    parameter int unsigned MIN_PERIOD  = 8,
+    parameter int unsigned MAX_PERIOD  = 4096,
+    parameter int unsigned MAX_SKEW    = 4,
+    parameter int unsigned DEPTH       = 256,
+    parameter int unsigned AXIL_ADDR_W = 8
+) (
+    input  logic        i_clk,
+    output bit          o_finished,
+    output int unsigned o_errors,
+    output int unsigned o_checks
+);
+
+  localparam int unsigned OP_LIMIT = 2000;  // cycles one transaction may take
+
+  logic                       rst_n;
+  logic                       awvalid;
+  logic     [AXIL_ADDR_W-1:0] awaddr;
+  logic     [            2:0] awprot;
+  logic                       awready;
+  logic                       wvalid;
+  logic     [           31:0] wdata;
+  logic     [            3:0] wstrb;
+  logic                       wready;
+  logic                       bvalid;
+  logic     [            1:0] bresp;
+  logic                       bready;
+  logic                       arvalid;
+  logic     [AXIL_ADDR_W-1:0] araddr;
+  logic     [            2:0] arprot;
+  logic                       arready;
+  logic                       rvalid;
+  logic     [           31:0] rdata;
+  logic     [            1:0] rresp;
+  logic                       rready;
+  results_t                   results;
+  cfg_t                       cfg;
+  logic                       cmd_arm;
+  logic                       cmd_disarm;
+  logic                       cmd_sw_trigger;
+  logic                       cmd_clear_counters;
+  logic     [ NUM_EVENTS-1:0] events_clear;
+  logic     [ NUM_EVENTS-1:0] irq_enable;
+
+  km_axil_regs #(
+      .WIDTH      (WIDTH),
+      .FILTER_LEN (FILTER_LEN),
+      .MIN_PERIOD (MIN_PERIOD),
+      .MAX_PERIOD (MAX_PERIOD),
+      .MAX_SKEW   (MAX_SKEW),
+      .DEPTH      (DEPTH),
+      .AXIL_ADDR_W(AXIL_ADDR_W)
+  ) u_dut (
+      .i_clk               (i_clk),
+      .i_rst_n             (rst_n),
+      .i_axil_awvalid      (awvalid),
+      .i_axil_awaddr       (awaddr),
+      .i_axil_awprot       (awprot),
+      .o_axil_awready      (awready),
+      .i_axil_wvalid       (wvalid),
+      .i_axil_wdata        (wdata),
+      .i_axil_wstrb        (wstrb),
+      .o_axil_wready       (wready),
+      .o_axil_bvalid       (bvalid),
+      .o_axil_bresp        (bresp),
+      .i_axil_bready       (bready),
+      .i_axil_arvalid      (arvalid),
+      .i_axil_araddr       (araddr),
+      .i_axil_arprot       (arprot),
+      .o_axil_arready      (arready),
+      .o_axil_rvalid       (rvalid),
+      .o_axil_rdata        (rdata),
+      .o_axil_rresp        (rresp),
+      .i_axil_rready       (rready),
+      .i_results           (results),
+      .o_cfg               (cfg),
+      .o_cmd_arm           (cmd_arm),
+      .o_cmd_disarm        (cmd_disarm),
+      .o_cmd_sw_trigger    (cmd_sw_trigger),
+      .o_cmd_clear_counters(cmd_clear_counters),
+      .o_events_clear      (events_clear),
+      .o_irq_enable        (irq_enable)
+  );
+
+  // ----------------------------------------------------------------------------------------------
+  // Bench state
+  // ----------------------------------------------------------------------------------------------
+  ar_model                model;
+  int unsigned            checks;
+  int unsigned            errors;
+  int unsigned            cycle;
+  bit                     checking;
+  longint unsigned        rng_state;
+  string                  test_name;
+  int unsigned            seed;
+  // expected channel state (model side)
+  bit                     exp_bvalid;
+  bit              [ 1:0] exp_bresp;
+  bit                     exp_rvalid;
+  bit              [31:0] exp_rdata;
+  bit              [ 1:0] exp_rresp;
+  bit                     got_aw;
+  bit                     got_w;
+  bit              [31:0] got_awaddr;
+  bit              [31:0] got_wdata;
+  bit              [ 3:0] got_wstrb;
+  // handshake flags for the master (set at the edge, read at the falling edge)
+  bit                     aw_done;
+  bit                     w_done;
+  bit                     b_done;
+  bit                     ar_done;
+  bit                     r_done;
+  bit              [ 1:0] b_seen_resp;
+  bit              [31:0] r_seen_data;
+  bit              [ 1:0] r_seen_resp;
+  bit                     in_reset;
+  int unsigned            reset_count;
+  // timing knobs
+  int unsigned            ready_pct;
+  // results stimulus
+  mon_state_e             res_state;
+  bit                     res_busy;
+  bit                     res_hold;  // keep state and busy fixed (directed cases)
+  // coverage
+  int unsigned            cov_aw_first;
+  int unsigned            cov_w_first;
+  int unsigned            cov_together;
+  int unsigned            cov_slverr_w;
+  int unsigned            cov_slverr_r;
+  int unsigned            cov_pulses;
+  int unsigned            cov_read_write_same;
+
+  function automatic int unsigned rnd32();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 7;
+    rng_state ^= rng_state << 17;
+    return rng_state[31:0];
+  endfunction
+
+  function automatic int unsigned urange(int unsigned low, int unsigned high);
+    return low + (rnd32() % (high - low + 1));
+  endfunction
+
+  function automatic bit chance(int unsigned percent);
+    return (rnd32() % 100) < percent;
+  endfunction
+
+  function automatic void fail(string what);
+    errors++;
+    $error("[ADDR_W %0d DEPTH %0d] cycle %0d: %s", AXIL_ADDR_W, DEPTH, cycle, what);
+  endfunction
+
+  function automatic void check(bit condition, string what);
+    checks++;
+    if (!condition) fail(what);
+  endfunction
+
+  // ----------------------------------------------------------------------------------------------
+  // Checker: outputs of this cycle against the model, then this cycle's handshakes
+  // ----------------------------------------------------------------------------------------------
+  always @(posedge i_clk) begin
+    bit perform;
+    bit [1:0] resp;
+    cycle++;
+    if (checking) begin
+      checks++;
+      if (cfg !== model.cfg) fail($sformatf("o_cfg %h, expected %h", cfg, model.cfg));
+      check(irq_enable === model.irq_enable, $sformatf(
+            "o_irq_enable %h, expected %h", irq_enable, model.irq_enable));
+      check(
+          {cmd_arm, cmd_disarm, cmd_sw_trigger, cmd_clear_counters} ===
+            {model.pulse_arm, model.pulse_disarm, model.pulse_sw_trigger, model.pulse_clear},
+          $sformatf(
+          "CMD pulses %b%b%b%b, expected %b%b%b%b",
+          cmd_arm,
+          cmd_disarm,
+          cmd_sw_trigger,
+          cmd_clear_counters,
+          model.pulse_arm,
+          model.pulse_disarm,
+          model.pulse_sw_trigger,
+          model.pulse_clear
+          ));
+      check(events_clear === model.pulse_events_clear, $sformatf(
+            "o_events_clear %h, expected %h", events_clear, model.pulse_events_clear));
+      if ({cmd_arm, cmd_disarm, cmd_sw_trigger, cmd_clear_counters} != 0) cov_pulses++;
+      check(bvalid === exp_bvalid, $sformatf("BVALID %b, expected %b", bvalid, exp_bvalid));
+      if (exp_bvalid && bvalid)
+        check(bresp === exp_bresp, $sformatf("BRESP %b, expected %b", bresp, exp_bresp));
+      check(rvalid === exp_rvalid, $sformatf("RVALID %b, expected %b", rvalid, exp_rvalid));
+      if (exp_rvalid && rvalid)
+        check(rdata === exp_rdata && rresp === exp_rresp, $sformatf(
+              "read: RDATA %h RRESP %b, expected %h %b", rdata, rresp, exp_rdata, exp_rresp));
+      model.clear_pulses();
+      if (rst_n) begin
+        if (bvalid && bready) begin
+          exp_bvalid = 0;
+          b_done = 1;
+          b_seen_resp = bresp;
+        end
+        if (rvalid && rready) begin
+          exp_rvalid = 0;
+          r_done = 1;
+          r_seen_data = rdata;
+          r_seen_resp = rresp;
+        end
+        if (arvalid && arready) begin
+          check(!exp_rvalid, "read address accepted while a read response is outstanding");
+          model.read(32'(araddr), results, exp_rdata, exp_rresp);
+          exp_rvalid = 1;
+          ar_done = 1;
+          if (exp_rresp == RESP_SLVERR) cov_slverr_r++;
+        end
+        perform = 0;
+        if (awvalid && awready) begin
+          check(!got_aw && !exp_bvalid, "write address accepted while a write is outstanding");
+          got_aw = 1;
+          got_awaddr = 32'(awaddr);
+          aw_done = 1;
+          if (!got_w && !(wvalid && wready)) cov_aw_first++;
+          if (wvalid && wready && !got_w) cov_together++;
+        end
+        if (wvalid && wready) begin
+          check(!got_w && !exp_bvalid, "write data accepted while a write is outstanding");
+          if (!got_aw) cov_w_first++;
+          got_w = 1;
+          got_wdata = wdata;
+          got_wstrb = wstrb;
+          w_done = 1;
+        end
+        if (got_aw && got_w) begin
+          resp = model.write(got_awaddr, got_wdata, got_wstrb, results);
+          exp_bvalid = 1;
+          exp_bresp = resp;
+          got_aw = 0;
+          got_w = 0;
+          if (resp == RESP_SLVERR) cov_slverr_w++;
+          if (arvalid && arready) cov_read_write_same++;
+        end
+      end
+    end
+    if (!rst_n) begin
+      checking = 1;
+      model.reset();
+      exp_bvalid = 0;
+      exp_rvalid = 0;
+      got_aw = 0;
+      got_w = 0;
+    end
+  end
+
+  // ----------------------------------------------------------------------------------------------
+  // Stimulus: results inputs, ready signals, reset
+  // ----------------------------------------------------------------------------------------------
+  always @(negedge i_clk) begin
+    results_t res;
+    for (int k = 0; k < $bits(results_t) / 32 + 1; k++) res = (res << 32) | results_t'(rnd32());
+    if (!res_hold) begin
+      if (chance(5)) res_state = mon_state_e'(urange(0, 2));
+      if (chance(5)) res_busy = chance(40);
+    end
+    res.state = res_state;
+    res.readout_busy = res_busy;
+    res.end_reason = end_reason_e'(urange(0, 4));
+    results = res;
+    bready = chance(ready_pct);
+    rready = chance(ready_pct);
+  end
+
+  task automatic do_reset(int unsigned cycles);
+    reset_count++;
+    in_reset = 1;
+    @(negedge i_clk);
+    rst_n   = 0;
+    awvalid = 0;
+    wvalid  = 0;
+    arvalid = 0;
+    repeat (cycles) @(negedge i_clk);
+    rst_n = 1;
+    in_reset = 0;
+  endtask
+
+  // One write through the master: mode 0 AW first, 1 W first, 2 together; returns the response.
+  task automatic write_reg(bit [31:0] addr, bit [31:0] data, bit [3:0] strb, int unsigned mode,
+                           output bit [1:0] resp, input int abort_after = -1);
+    int unsigned aw_delay, w_delay, guard;
+    aw_delay = urange(0, 3);
+    w_delay  = aw_delay;
+    if (mode == 0) w_delay = aw_delay + urange(1, 4);
+    if (mode == 1) aw_delay = w_delay + urange(1, 4);
+    @(negedge i_clk);
+    aw_done = 0;
+    w_done = 0;
+    b_done = 0;
+    guard = 0;
+    resp = 2'bxx;
+    while (!(aw_done && w_done)) begin
+      if (in_reset) begin  // the other master reset the block: this transaction is gone
+        while (in_reset) @(negedge i_clk);
+        return;
+      end
+      if (abort_after >= 0 && guard == abort_after) begin
+        do_reset(urange(1, 3));
+        return;
+      end
+      awvalid = !aw_done && (aw_delay == 0);
+      awaddr  = addr[AXIL_ADDR_W-1:0];
+      awprot  = rnd32();
+      wvalid  = !w_done && (w_delay == 0);
+      wdata   = data;
+      wstrb   = strb;
+      if (aw_delay > 0) aw_delay--;
+      if (w_delay > 0) w_delay--;
+      @(negedge i_clk);
+      if (aw_done) awvalid = 0;
+      if (w_done) wvalid = 0;
+      guard++;
+      if (guard > OP_LIMIT) begin
+        fail($sformatf("write to %h never accepted", addr));
+        return;
+      end
+    end
+    awvalid = 0;
+    wvalid  = 0;
+    awaddr  = rnd32();
+    wdata   = rnd32();
+    while (!b_done) begin
+      if (in_reset) begin  // the other master reset the block: this transaction is gone
+        while (in_reset) @(negedge i_clk);
+        return;
+      end
+      if (abort_after >= 0 && guard == abort_after) begin
+        do_reset(urange(1, 3));
+        return;
+      end
+      @(negedge i_clk);
+      guard++;
+      if (guard > OP_LIMIT) begin
+        fail($sformatf("write to %h never answered", addr));
+        return;
+      end
+    end
+    resp = b_seen_resp;
+  endtask
+
+  task automatic read_reg(bit [31:0] addr, output bit [31:0] data, output bit [1:0] resp,
+                          input int abort_after = -1);
+    int unsigned delay, guard;
+    delay = urange(0, 3);
+    @(negedge i_clk);
+    ar_done = 0;
+    r_done = 0;
+    guard = 0;
+    data = 'x;
+    resp = 2'bxx;
+    while (!ar_done) begin
+      if (in_reset) begin  // the other master reset the block: this transaction is gone
+        while (in_reset) @(negedge i_clk);
+        return;
+      end
+      if (abort_after >= 0 && guard == abort_after) begin
+        do_reset(urange(1, 3));
+        return;
+      end
+      arvalid = delay == 0;
+      araddr  = addr[AXIL_ADDR_W-1:0];
+      arprot  = rnd32();
+      if (delay > 0) delay--;
+      @(negedge i_clk);
+      if (ar_done) arvalid = 0;
+      guard++;
+      if (guard > OP_LIMIT) begin
+        fail($sformatf("read of %h never accepted", addr));
+        return;
+      end
+    end
+    arvalid = 0;
+    araddr  = rnd32();
+    while (!r_done) begin
+      if (in_reset) begin  // the other master reset the block: this transaction is gone
+        while (in_reset) @(negedge i_clk);
+        return;
+      end
+      if (abort_after >= 0 && guard == abort_after) begin
+        do_reset(urange(1, 3));
+        return;
+      end
+      @(negedge i_clk);
+      guard++;
+      if (guard > OP_LIMIT) begin
+        fail($sformatf("read of %h never answered", addr));
+        return;
+      end
+    end
+    data = r_seen_data;
+    resp = r_seen_resp;
+  endtask
+
+  // ----------------------------------------------------------------------------------------------
+  // Address lists
+  // ----------------------------------------------------------------------------------------------
+  function automatic void cfg_offsets(ref int unsigned list[$]);
+    list = '{
+        REG_EDGE_CFG,
+        REG_MIN_PERIOD,
+        REG_MAX_PERIOD,
+        REG_DC_MASK,
+        REG_START_MASK,
+        REG_START_VALUE,
+        REG_TRIG_ENABLE,
+        REG_PRE_TRIG,
+        REG_POST_LEN
+    };
+    for (int k = 0; k < NUM_COND; k++)
+    for (int j = 0; j < 3; j++) list.push_back(REG_COND_BASE + k * REG_COND_STRIDE + 4 * j);
+  endfunction
+
+  function automatic void ro_offsets(ref int unsigned list[$]);
+    list = '{REG_ID, REG_PARAMS, REG_STATUS};
+    for (int unsigned off = REG_DIV_INDEX; off <= REG_END_REASON; off += 4) list.push_back(off);
+  endfunction
+
+  function automatic void unmapped_offsets(ref int unsigned list[$]);
+    list = '{8'h18, 8'h1C, 8'h74, 8'h78, 8'h7C, 8'hC8, 8'hCC, 8'hF0, 8'hFC};
+    if (AXIL_ADDR_W > 8) begin
+      list.push_back(32'h100 + REG_DC_MASK);  // beyond the map: must not alias
+      list.push_back(32'h100 + REG_ID);
+      list.push_back((32'h1 << AXIL_ADDR_W) - 4);
+    end
+  endfunction
+
+  // a random legal value for a register (range-checked fields stay inside their fields)
+  function automatic bit [31:0] legal_value(int unsigned off);
+    case (off)
+      REG_MIN_PERIOD, REG_MAX_PERIOD: return urange(2, MAX_PERIOD);
+      REG_PRE_TRIG: return urange(0, DEPTH - 1);
+      default: return rnd32();
+    endcase
+  endfunction
+
+  function automatic bit [31:0] any_addr(int unsigned off);
+    return off | urange(0, 3);  // the two low address bits are ignored
+  endfunction
+
+  // ----------------------------------------------------------------------------------------------
+  // Tests
+  // ----------------------------------------------------------------------------------------------
+  task automatic hold_state(mon_state_e state, bit busy);
+    res_hold  = 1;
+    res_state = state;
+    res_busy  = busy;
+    @(negedge i_clk);
+    @(negedge i_clk);
+  endtask
+
+  task automatic test_reset_values();
+    int unsigned list[$];
+    bit [31:0] data;
+    bit [1:0] resp;
+    hold_state(MON_IDLE, 0);
+    read_reg(REG_ID, data, resp);
+    check(data == ID_VALUE && resp == RESP_OKAY, $sformatf("ID %h", data));
+    read_reg(REG_PARAMS, data, resp);
+    check(data == {11'b0, 5'($clog2(DEPTH)), 4'(MAX_SKEW), 4'(FILTER_LEN), 8'(WIDTH)}, $sformatf(
+          "PARAMS %h", data));
+    read_reg(REG_TRIG_ENABLE, data, resp);
+    check(data == 32'h13, $sformatf("TRIG_ENABLE reset %h", data));
+    read_reg(REG_PRE_TRIG, data, resp);
+    check(data == DEPTH / 2, $sformatf("PRE_TRIG reset %h", data));
+    read_reg(REG_POST_LEN, data, resp);
+    check(data == DEPTH / 2, $sformatf("POST_LEN reset %h", data));
+    read_reg(REG_MIN_PERIOD, data, resp);
+    check(data == MIN_PERIOD, $sformatf("MIN_PERIOD reset %h", data));
+    read_reg(REG_MAX_PERIOD, data, resp);
+    check(data == MAX_PERIOD, $sformatf("MAX_PERIOD reset %h", data));
+    read_reg(REG_CMD, data, resp);
+    check(data == 0 && resp == RESP_OKAY, "CMD reads 0");
+    // every register: the model checks value and response
+    cfg_offsets(list);
+    foreach (list[k]) read_reg(any_addr(list[k]), data, resp);
+    ro_offsets(list);
+    foreach (list[k]) read_reg(any_addr(list[k]), data, resp);
+    read_reg(REG_EVENTS, data, resp);
+    read_reg(REG_IRQ_ENABLE, data, resp);
+    check(data == 0, "IRQ_ENABLE reset");
+  endtask
+
+  task automatic test_readback();
+    int unsigned list[$];
+    bit [31:0] data, value;
+    bit [1:0] resp;
+    hold_state(MON_IDLE, 0);
+    cfg_offsets(list);
+    list.push_back(REG_IRQ_ENABLE);
+    foreach (list[k]) begin
+      value = legal_value(list[k]);
+      write_reg(any_addr(list[k]), value, 4'hF, urange(0, 2), resp);
+      check(resp == RESP_OKAY, $sformatf("write %h to %h refused", value, list[k]));
+      read_reg(list[k], data, resp);
+      check(data == (value & model.field_mask(list[k])), $sformatf(
+            "read-back of %h: %h after writing %h", list[k], data, value));
+    end
+    // WSTRB byte merging; range checks apply to the merged value
+    for (int round = 0; round < 3; round++) begin
+      foreach (list[k]) begin
+        int unsigned off = list[k];
+        bit [31:0] old_value, expected, bmask;
+        bit [3:0] strb = urange(0, 15);
+        bit [1:0] wresp;
+        bit legal;
+        read_reg(off, old_value, resp);
+        value = legal_value(off);
+        bmask = ar_model::byte_mask(strb);
+        expected = ((old_value & ~bmask) | (value & bmask)) & model.field_mask(off);
+        legal = 1;
+        if (off == REG_MIN_PERIOD || off == REG_MAX_PERIOD) legal = expected >= 2 && expected <= MAX_PERIOD;
+        if (off == REG_PRE_TRIG) legal = expected <= DEPTH - 1;
+        write_reg(any_addr(off), value, strb, urange(0, 2), wresp);
+        read_reg(off, data, resp);
+        if (legal)
+          check(wresp == RESP_OKAY && data == expected, $sformatf(
+                "WSTRB %b into %h: %h (%b), expected %h", strb, off, data, wresp, expected));
+        else
+          check(wresp == RESP_SLVERR && data == old_value, $sformatf(
+                "WSTRB %b into %h: out-of-range merge %h gave %b, now %h", strb, off, expected, wresp, data));
+      end
+    end
+  endtask
+
+  task automatic test_errors();
+    int unsigned list[$];
+    bit [31:0] data;
+    bit [1:0] resp;
+    hold_state(MON_IDLE, 0);
+    unmapped_offsets(list);
+    foreach (list[k]) begin
+      write_reg(list[k] | urange(0, 3), rnd32(), 4'hF, urange(0, 2), resp);
+      check(resp == RESP_SLVERR, $sformatf("write to unmapped %h: %b", list[k], resp));
+      read_reg(list[k] | urange(0, 3), data, resp);
+      check(resp == RESP_SLVERR && data == 0, $sformatf("read of unmapped %h: %h %b", list[k], data, resp));
+    end
+    ro_offsets(list);
+    foreach (list[k]) begin
+      write_reg(any_addr(list[k]), rnd32(), 4'hF, urange(0, 2), resp);
+      check(resp == RESP_SLVERR, $sformatf("write to RO %h: %b", list[k], resp));
+    end
+    // range checks, with the legal limits accepted
+    for (int k = 0; k < 2; k++) begin
+      int unsigned off = k == 0 ? REG_MIN_PERIOD : REG_MAX_PERIOD;
+      int unsigned bad[4] = '{0, 1, MAX_PERIOD + 1, (1 << PERIOD_W) - 1};
+      foreach (bad[j]) begin
+        write_reg(off, bad[j], 4'hF, urange(0, 2), resp);
+        check(resp == RESP_SLVERR, $sformatf("%h = %0d accepted", off, bad[j]));
+      end
+      write_reg(off, 2, 4'hF, 2, resp);
+      check(resp == RESP_OKAY, "period 2 refused");
+      write_reg(off, MAX_PERIOD, 4'hF, 2, resp);
+      check(resp == RESP_OKAY, "period MAX_PERIOD refused");
+    end
+    write_reg(REG_PRE_TRIG, DEPTH, 4'hF, 0, resp);
+    check(resp == RESP_SLVERR, "PRE_TRIG = DEPTH accepted");
+    write_reg(REG_PRE_TRIG, 32'hFFFF, 4'h3, 1, resp);
+    check(resp == RESP_SLVERR, "PRE_TRIG = 0xFFFF accepted");
+    write_reg(REG_PRE_TRIG, DEPTH - 1, 4'hF, 2, resp);
+    check(resp == RESP_OKAY, "PRE_TRIG = DEPTH-1 refused");
+    // CFG while armed, in both armed states; CMD, EVENTS and IRQ_ENABLE stay writable
+    cfg_offsets(list);
+    for (int s = 0; s < 2; s++) begin
+      hold_state(s == 0 ? MON_ARMED : MON_TRIGGERED, 0);
+      foreach (list[k]) begin
+        write_reg(any_addr(list[k]), legal_value(list[k]), 4'hF, urange(0, 2), resp);
+        check(resp == RESP_SLVERR, $sformatf("CFG %h written while armed", list[k]));
+        read_reg(list[k], data, resp);
+      end
+      write_reg(REG_IRQ_ENABLE, rnd32(), 4'hF, 2, resp);
+      check(resp == RESP_OKAY, "IRQ_ENABLE refused while armed");
+      write_reg(REG_EVENTS, rnd32(), 4'hF, 0, resp);
+      check(resp == RESP_OKAY, "EVENTS refused while armed");
+      write_reg(REG_CMD, 1 << CMD_DISARM | 1 << CMD_SW_TRIGGER, 4'h1, 1, resp);
+      check(resp == RESP_OKAY, "CMD DISARM refused while armed");
+      // ARM while armed: the whole command is refused
+      write_reg(REG_CMD, 1 << CMD_ARM | 1 << CMD_CLEAR_COUNTERS, 4'hF, 2, resp);
+      check(resp == RESP_SLVERR, "ARM while armed accepted");
+    end
+    hold_state(MON_IDLE, 1);
+    write_reg(REG_CMD, 1 << CMD_ARM, 4'h1, 0, resp);
+    check(resp == RESP_SLVERR, "ARM while the readout is busy accepted");
+    write_reg(REG_PRE_TRIG, 3, 4'hF, 0, resp);
+    check(resp == RESP_OKAY, "CFG refused while only the readout is busy");
+    hold_state(MON_IDLE, 0);
+    write_reg(REG_CMD, 1 << CMD_ARM | 1 << CMD_DISARM, 4'h1, 2, resp);
+    check(resp == RESP_SLVERR, "ARM with DISARM accepted");
+    write_reg(REG_CMD, 1 << CMD_ARM, 4'hE, 2, resp);
+    check(resp == RESP_OKAY, "CMD with byte 0 not written");
+    write_reg(REG_CMD, 1 << CMD_ARM, 4'h1, 1, resp);
+    check(resp == RESP_OKAY, "ARM in IDLE refused");
+    write_reg(REG_CMD, 1 << CMD_DISARM | 1 << CMD_SW_TRIGGER | 1 << CMD_CLEAR_COUNTERS, 4'h1, 0, resp);
+    check(resp == RESP_OKAY, "DISARM/SW_TRIGGER with nothing to act on refused");
+  endtask
+
+  // pulse timing: exactly one cycle, the cycle after the edge that performs the write
+  task automatic test_pulses();
+    bit [1:0] resp;
+    int unsigned seen;
+    hold_state(MON_IDLE, 0);
+    for (int k = 0; k < 24; k++) begin
+      bit [31:0] value = rnd32() & 32'hF;
+      if (value[CMD_ARM] && value[CMD_DISARM]) value[CMD_DISARM] = 0;
+      seen = 0;
+      fork
+        write_reg(REG_CMD, value, 4'h1, k % 3, resp);
+        begin
+          repeat (40) begin
+            @(posedge i_clk);
+            if (cmd_arm || cmd_disarm || cmd_sw_trigger || cmd_clear_counters) seen++;
+          end
+        end
+      join
+      check(seen == (value != 0), $sformatf("CMD %b: pulses in %0d cycles", value[3:0], seen));
+      write_reg(REG_EVENTS, (1 << NUM_EVENTS) - 1, 4'h3, k % 3, resp);
+    end
+  endtask
+
+  task automatic test_random(int unsigned ops, bit with_reset);
+    int unsigned cfg_list[$], ro_list[$], un_list[$];
+    cfg_offsets(cfg_list);
+    ro_offsets(ro_list);
+    unmapped_offsets(un_list);
+    res_hold = 0;
+    fork
+      for (int n = 0; n < ops; n++) begin
+        bit [31:0] addr, data;
+        bit [3:0] strb;
+        bit [1:0] resp;
+        int unsigned kind = urange(0, 9);
+        int abort_after = -1;
+        case (kind)
+          0, 1, 2, 3: addr = cfg_list[urange(0, cfg_list.size()-1)];
+          4: addr = REG_CMD;
+          5: addr = REG_EVENTS;
+          6: addr = REG_IRQ_ENABLE;
+          7: addr = ro_list[urange(0, ro_list.size()-1)];
+          8: addr = un_list[urange(0, un_list.size()-1)];
+          default: addr = cfg_list[urange(0, cfg_list.size()-1)];
+        endcase
+        data = chance(70) ? legal_value(addr) : rnd32();
+        if (addr inside {REG_MIN_PERIOD, REG_MAX_PERIOD}) data &= (1 << PERIOD_W) - 1;
+        if (addr == REG_PRE_TRIG) data &= 32'hFFFF;
+        strb = chance(60) ? 4'hF : 4'(urange(1, 15));
+        if (addr == REG_CMD && chance(60)) strb = 4'h1;
+        if (with_reset && chance(4)) abort_after = urange(0, 6);
+        write_reg(any_addr(addr), data, strb, urange(0, 2), resp, abort_after);
+        if (chance(20)) repeat (urange(1, 5)) @(negedge i_clk);
+      end
+      for (int n = 0; n < ops; n++) begin
+        bit [31:0] addr, data;
+        bit [1:0] resp;
+        int unsigned kind = urange(0, 9);
+        int abort_after = -1;
+        if (kind < 4) addr = cfg_list[urange(0, cfg_list.size()-1)];
+        else if (kind < 8) addr = ro_list[urange(0, ro_list.size()-1)];
+        else if (kind == 8) addr = un_list[urange(0, un_list.size()-1)];
+        else addr = chance(50) ? REG_CMD : (chance(50) ? REG_EVENTS : REG_IRQ_ENABLE);
+        if (with_reset && chance(4)) abort_after = urange(0, 6);
+        if (!in_reset) read_reg(any_addr(addr), data, resp, abort_after);
+        else @(negedge i_clk);
+        if (chance(20)) repeat (urange(1, 5)) @(negedge i_clk);
+      end
+    join
+  endtask
+
+  // reset in the middle of a write and of a read: nothing of them remains
+  task automatic test_reset_mid();
+    bit [31:0] data;
+    bit [1:0] resp;
+    int unsigned resets_before;
+    int unsigned caught = 0;
+    bit [31:0] value;
+    hold_state(MON_IDLE, 0);
+    for (int k = 0; k < 16; k++) begin
+      resets_before = reset_count;
+      value = rnd32();
+      write_reg(REG_DC_MASK, value, 4'hF, k % 3, resp, urange(0, 5));
+      read_reg(REG_DC_MASK, data, resp);
+      if (reset_count != resets_before) begin
+        caught++;
+        check(data == 0 && resp == RESP_OKAY, $sformatf("DC_MASK %h after a reset in the write", data));
+      end else begin
+        check(data == value, "DC_MASK write lost");
+      end
+      write_reg(REG_POST_LEN, rnd32() & 32'hFFFF, 4'hF, 2, resp);
+      resets_before = reset_count;
+      read_reg(REG_POST_LEN, data, resp, urange(0, 4));
+      if (reset_count != resets_before) begin
+        caught++;
+        read_reg(REG_POST_LEN, data, resp);
+        check(data == DEPTH / 2, $sformatf("POST_LEN %h after a reset in the read", data));
+      end
+      // a command caught by the reset gives no pulse after it
+      write_reg(REG_CMD, 1 << CMD_SW_TRIGGER, 4'h1, k % 3, resp, urange(0, 4));
+    end
+    check(caught >= 8, $sformatf("only %0d transactions were caught by a reset", caught));
+  endtask
+
+  initial begin
+    rst_n = 1'b0;
+    awvalid = 0;
+    wvalid = 0;
+    arvalid = 0;
+    bready = 0;
+    rready = 0;
+    awaddr = 0;
+    araddr = 0;
+    wdata = 0;
+    wstrb = 0;
+    awprot = 0;
+    arprot = 0;
+    model = new(WIDTH, FILTER_LEN, MIN_PERIOD, MAX_PERIOD, MAX_SKEW, DEPTH, AXIL_ADDR_W);
+    checks = 0;
+    errors = 0;
+    cycle = 0;
+    checking = 0;
+    res_hold = 0;
+    res_state = MON_IDLE;
+    res_busy = 0;
+    in_reset = 0;
+    o_finished = 0;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "all";
+    rng_state = 64'hBF58_476D_1CE4_E5B9 ^ (longint'(seed) << 21) ^ longint'(seed) ^ (longint'(AXIL_ADDR_W) << 44);
+    repeat (8) void'(rnd32());
+    ready_pct = urange(30, 100);
+    do_reset(urange(1, 3));
+    if (test_name == "all" || test_name == "directed") begin
+      test_reset_values();
+      test_readback();
+      test_errors();
+      test_pulses();
+    end
+    if (test_name == "all" || test_name == "reset") test_reset_mid();
+    if (test_name == "all" || test_name == "random") begin
+      ready_pct = urange(20, 100);
+      test_random(1500, 0);
+    end
+    if (test_name == "all" || test_name == "reset") test_random(1000, 1);
+    repeat (10) @(negedge i_clk);
+    if (test_name == "all" || test_name == "random") begin
+      check(
+          cov_aw_first > 0 && cov_w_first > 0 && cov_together > 0 && cov_slverr_w > 0 && cov_slverr_r > 0
+            && cov_pulses > 0,
+          $sformatf(
+          "coverage: aw-first %0d w-first %0d together %0d slverr %0d/%0d",
+          cov_aw_first,
+          cov_w_first,
+          cov_together,
+          cov_slverr_w,
+          cov_slverr_r
+          ));
+    end
+    $display("[ADDR_W %0d DEPTH %0d] aw-first %0d w-first %0d together %0d slverr w %0d r %0d pulses %0d",
+             AXIL_ADDR_W, DEPTH, cov_aw_first, cov_w_first, cov_together, cov_slverr_w, cov_slverr_r,
+             cov_pulses);
+    o_errors   = errors;
+    o_checks   = checks;
+    o_finished = 1;
+  end
+
+  // AXI4-Lite slave rules, also as concurrent properties: responses held, stable, until accepted
+  a_bvalid_held :
+  assert property (@(posedge i_clk) disable iff (!rst_n) bvalid && !bready |=> bvalid && $stable(bresp))
+  else fail("SVA: BVALID/BRESP not held until BREADY");
+  a_rvalid_held :
+  assert property (@(posedge i_clk) disable iff (!rst_n) rvalid && !rready |=> rvalid && $stable(
+      rdata
+  ) && $stable(
+      rresp
+  ))
+  else fail("SVA: RVALID/RDATA/RRESP not held until RREADY");
+
+endmodule

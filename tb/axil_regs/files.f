@@ -1,0 +1,5 @@
+rtl/km_pkg.sv
+rtl/km_axil_regs.sv
+tb/axil_regs/ar_model.sv
+tb/axil_regs/ar_env.sv
+tb/axil_regs/tb_axil_regs.sv

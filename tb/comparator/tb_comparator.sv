@@ -1,0 +1,504 @@
+// Unit bench for km_comparator: directed and random entries, masks and run control checked cycle by cycle
+// against an independent model of the specification (Comparator, Record format).
+module tb_comparator;
+  import km_pkg::*;
+  import cmp_model_pkg::*;
+
+  localparam int unsigned WIDTH = 32;
+  localparam int unsigned MAX_CYCLES = 200000;
+
+  logic                                clk;
+  logic                                rst_n;
+  logic                                run_start;
+  logic                                clear_counters;
+  logic [       WIDTH-1:0]             dc_mask;
+  logic [    NUM_COND-1:0][DATA_W-1:0] cond_qmask;
+  logic [    NUM_COND-1:0][DATA_W-1:0] cond_qvalue;
+  logic [    NUM_COND-1:0][DATA_W-1:0] cond_dcmask;
+  logic                                in_valid;
+  logic                                in_pair;
+  logic                                in_a_valid;
+  logic                                in_b_valid;
+  logic [       WIDTH-1:0]             in_a_data;
+  logic [       WIDTH-1:0]             in_b_data;
+  logic [     COUNT_W-1:0]             in_index;
+  logic [SKEW_FIELD_W-1:0]             in_skew;
+  logic [     DELTA_W-1:0]             in_delta;
+  logic                                in_viol_a;
+  logic                                in_viol_b;
+  logic                                in_lost_entry;
+  logic                                rec_valid;
+  logic [    RECORD_W-1:0]             record;
+  logic                                mismatch;
+  logic                                align_lost;
+  logic [     COUNT_W-1:0]             div_index;
+  logic [      DATA_W-1:0]             div_a;
+  logic [      DATA_W-1:0]             div_b;
+  logic [      DATA_W-1:0]             div_diff;
+  logic [     COUNT_W-1:0]             pair_count;
+  logic [     COUNT_W-1:0]             mismatch_count;
+
+  km_comparator #(
+      .WIDTH(WIDTH)
+  ) u_dut (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_run_start     (run_start),
+      .i_clear_counters(clear_counters),
+      .i_dc_mask       (dc_mask),
+      .i_cond_qmask    (cond_qmask),
+      .i_cond_qvalue   (cond_qvalue),
+      .i_cond_dcmask   (cond_dcmask),
+      .i_valid         (in_valid),
+      .i_pair          (in_pair),
+      .i_a_valid       (in_a_valid),
+      .i_b_valid       (in_b_valid),
+      .i_a_data        (in_a_data),
+      .i_b_data        (in_b_data),
+      .i_index         (in_index),
+      .i_skew          (in_skew),
+      .i_delta         (in_delta),
+      .i_viol_a        (in_viol_a),
+      .i_viol_b        (in_viol_b),
+      .i_lost_entry    (in_lost_entry),
+      .o_rec_valid     (rec_valid),
+      .o_record        (record),
+      .o_mismatch      (mismatch),
+      .o_align_lost    (align_lost),
+      .o_div_index     (div_index),
+      .o_div_a         (div_a),
+      .o_div_b         (div_b),
+      .o_div_diff      (div_diff),
+      .o_pair_count    (pair_count),
+      .o_mismatch_count(mismatch_count)
+  );
+
+  cmp_model        model;
+  int unsigned     checks;
+  int unsigned     errors;
+  int unsigned     cycle;
+  bit              model_valid;
+  longint unsigned rng_state;
+  string           test_name;
+  int unsigned     seed;
+  // per-run stimulus state
+  int unsigned     pair_index;
+  int unsigned     a_index;
+  int unsigned     b_index;
+  bit              run_lost;
+  // coverage of the required cases (each must be hit, else the run fails)
+  int unsigned     cov_mismatch;
+  int unsigned     cov_masked_diff;
+  int unsigned     cov_cond_hit;
+  int unsigned     cov_single;
+  int unsigned     cov_clear;
+  int unsigned     cov_reset;
+  int unsigned     cov_second_mis;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  initial begin
+    repeat (MAX_CYCLES) @(posedge clk);
+    $display("watchdog: %0d cycles", MAX_CYCLES);
+    $display("TEST FAILED");
+    $fatal(1, "watchdog expired");
+  end
+
+  function automatic int unsigned rnd32();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 7;
+    rng_state ^= rng_state << 17;
+    return rng_state[31:0];
+  endfunction
+
+  function automatic int unsigned urange(int unsigned low, int unsigned high);
+    return low + (rnd32() % (high - low + 1));
+  endfunction
+
+  function automatic bit chance(int unsigned percent);
+    return (rnd32() % 100) < percent;
+  endfunction
+
+  // a sparse random word: a few set bits
+  function automatic bit [31:0] sparse();
+    bit [31:0] value = '0;
+    int unsigned bits = urange(1, 3);
+    for (int k = 0; k < bits; k++) value[urange(0, 31)] = 1'b1;
+    return value;
+  endfunction
+
+  function automatic void fail(string what);
+    errors++;
+    $error("cycle %0d: %s", cycle, what);
+  endfunction
+
+  function automatic void check_eq(string what, logic [127:0] got, logic [127:0] expected);
+    checks++;
+    if (got !== expected) fail($sformatf("%s: expected %h got %h", what, expected, got));
+  endfunction
+
+  // ----------------------------------------------------------------------------------------------
+  // Compare DUT outputs of the current cycle with the model's prediction
+  // ----------------------------------------------------------------------------------------------
+  function automatic void check_outputs();
+    bit first_now;
+    bit [31:0] new_a, new_b, new_index;
+    if (!model_valid) return;
+    check_eq("o_rec_valid", rec_valid, model.s2_valid);
+    if (model.s2_valid) begin
+      check_eq("o_record", record, model.s2_rec);
+      check_eq("o_mismatch", mismatch, model.s2_rec[REC_FLAGS_LSB+FLAG_MISMATCH]);
+      check_eq("o_align_lost", align_lost, model.s2_rec[REC_FLAGS_LSB+FLAG_ALIGN_LOST]);
+    end
+    check_eq("o_pair_count", pair_count, model.pair_count);
+    check_eq("o_mismatch_count", mismatch_count, model.mismatch_count);
+    // the first divergence may become visible in its record cycle or the cycle after
+    first_now = model.s2_valid && model.s2_pair && model.s2_mis && !model.div_latched;
+    new_index = model.s2_rec[REC_STAMP_LSB+:32];
+    new_a = model.s2_rec[REC_A_LSB+:32];
+    new_b = model.s2_rec[REC_B_LSB+:32];
+    checks++;
+    if (first_now && div_index === new_index && div_a === new_a && div_b === new_b &&
+        div_diff === model.s2_diff) begin
+      // latched early: allowed
+    end else if ({div_index, div_a, div_b, div_diff} !==
+                 {model.div_index, model.div_a, model.div_b, model.div_diff}) begin
+      fail($sformatf(
+           "first divergence: expected idx %0d a %h b %h diff %h, got idx %0d a %h b %h diff %h",
+           model.div_index,
+           model.div_a,
+           model.div_b,
+           model.div_diff,
+           div_index,
+           div_a,
+           div_b,
+           div_diff
+           ));
+    end
+    if (model.s2_valid && model.s2_pair && model.s2_mis) cov_mismatch++;
+    if (model.s2_valid && model.s2_mis && model.div_latched) cov_second_mis++;
+    if (model.s2_valid && model.s2_rec[REC_FLAGS_LSB+FLAG_MASKED_DIFF]) cov_masked_diff++;
+    if (model.s2_valid && !model.s2_pair) cov_single++;
+  endfunction
+
+  // ----------------------------------------------------------------------------------------------
+  // One cycle: check this cycle's outputs, drive this cycle's inputs, advance the model
+  // ----------------------------------------------------------------------------------------------
+  task automatic tick(cmp_entry_t entry, bit do_run_start, bit do_clear, bit reset_low);
+    @(negedge clk);
+    cycle++;
+    check_outputs();
+    rst_n = !reset_low;
+    run_start = do_run_start;
+    clear_counters = do_clear;
+    in_valid = entry.valid;
+    in_pair = entry.pair;
+    in_a_valid = entry.a_valid;
+    in_b_valid = entry.b_valid;
+    in_a_data = entry.a_data[WIDTH-1:0];
+    in_b_data = entry.b_data[WIDTH-1:0];
+    in_index = entry.index;
+    in_skew = entry.skew;
+    in_delta = entry.delta;
+    in_viol_a = entry.viol_a;
+    in_viol_b = entry.viol_b;
+    in_lost_entry = entry.lost_entry;
+    dc_mask = model.dc_mask[WIDTH-1:0];
+    for (int k = 0; k < NUM_COND; k++) begin
+      cond_qmask[k]  = model.qmask[k];
+      cond_qvalue[k] = model.qvalue[k];
+      cond_dcmask[k] = model.cdmask[k];
+    end
+    model.step(!reset_low, do_run_start, do_clear, entry);
+    if (reset_low) model_valid = 1;
+  endtask
+
+  // an idle cycle whose other entry fields are random (they must be ignored)
+  function automatic cmp_entry_t idle_entry();
+    cmp_entry_t entry;
+    entry.valid = 0;
+    entry.pair = chance(50);
+    entry.a_valid = chance(50);
+    entry.b_valid = chance(50);
+    entry.a_data = rnd32();
+    entry.b_data = rnd32();
+    entry.index = rnd32();
+    entry.skew = rnd32();
+    entry.delta = rnd32();
+    entry.viol_a = chance(50);
+    entry.viol_b = chance(50);
+    entry.lost_entry = chance(50);
+    return entry;
+  endfunction
+
+  // A's pins: often built to satisfy one or more qualifiers
+  function automatic bit [31:0] gen_a_data();
+    bit [31:0] data = rnd32();
+    for (int k = 0; k < NUM_COND; k++) begin
+      if (chance(40)) data = (data & ~model.qmask[k]) | (model.qvalue[k] & model.qmask[k]);
+    end
+    if (chance(10)) data = 0;
+    if (chance(5)) data = '1;
+    return data;
+  endfunction
+
+  function automatic cmp_entry_t gen_pair(bit [31:0] a_data, bit [31:0] b_data);
+    cmp_entry_t entry;
+    entry.valid = 1;
+    entry.pair = 1;
+    entry.a_valid = 1;
+    entry.b_valid = 1;
+    entry.a_data = a_data;
+    entry.b_data = b_data;
+    entry.index = pair_index;
+    entry.skew = rnd32();
+    entry.delta = chance(20) ? (chance(50) ? 16'h7FFF : 16'h8000) : rnd32();
+    entry.viol_a = chance(15);
+    entry.viol_b = chance(15);
+    entry.lost_entry = 0;
+    pair_index++;
+    return entry;
+  endfunction
+
+  function automatic cmp_entry_t gen_random_pair();
+    bit [31:0] a_data = gen_a_data();
+    bit [31:0] dcm = model.dont_care(a_data);
+    bit [31:0] diff;
+    int unsigned kind = urange(0, 3);
+    case (kind)
+      0: diff = 0;
+      1: diff = rnd32() & dcm;  // masked difference (or none)
+      2: diff = sparse();
+      default: diff = rnd32();
+    endcase
+    for (int k = 0; k < NUM_COND; k++) begin
+      if (model.qmask[k] != 0 && ((a_data & model.qmask[k]) == (model.qvalue[k] & model.qmask[k])) &&
+          (diff & model.cdmask[k]) != 0)
+        cov_cond_hit++;
+    end
+    return gen_pair(a_data, a_data ^ diff);
+  endfunction
+
+  // a single-side entry after the loss of alignment; the absent side's data are 0
+  function automatic cmp_entry_t gen_single(bit side_a);
+    cmp_entry_t entry;
+    entry.valid = 1;
+    entry.pair = 0;
+    entry.a_valid = side_a;
+    entry.b_valid = !side_a;
+    entry.a_data = side_a ? rnd32() : 0;
+    entry.b_data = side_a ? 0 : rnd32();
+    entry.index = side_a ? a_index : b_index;
+    if (side_a) a_index++;
+    else b_index++;
+    entry.skew = rnd32();
+    entry.delta = 0;
+    entry.viol_a = side_a && chance(20);
+    entry.viol_b = !side_a && chance(20);
+    entry.lost_entry = 1;
+    return entry;
+  endfunction
+
+  // ----------------------------------------------------------------------------------------------
+  // Configuration and run control
+  // ----------------------------------------------------------------------------------------------
+  function automatic void random_config(int unsigned kind);
+    model.dc_mask = 0;
+    for (int k = 0; k < NUM_COND; k++) begin
+      model.qmask[k]  = 0;
+      model.qvalue[k] = 0;
+      model.cdmask[k] = 0;
+    end
+    case (kind)
+      0: ;  // all zero: every difference mismatches
+      1: model.dc_mask = chance(50) ? sparse() : rnd32();  // static mask only
+      2: begin  // one conditional set
+        int unsigned k = urange(0, NUM_COND - 1);
+        model.qmask[k]  = sparse();
+        model.qvalue[k] = rnd32();
+        model.cdmask[k] = rnd32();
+      end
+      3: begin  // a set with QMASK 0 always matches
+        int unsigned k = urange(0, NUM_COND - 1);
+        model.qvalue[k] = rnd32();
+        model.cdmask[k] = sparse();
+      end
+      default: begin  // everything, overlapping sets
+        model.dc_mask = sparse();
+        for (int k = 0; k < NUM_COND; k++) begin
+          model.qmask[k]  = chance(20) ? 0 : (chance(50) ? sparse() : rnd32() & rnd32());
+          model.qvalue[k] = rnd32();
+          model.cdmask[k] = chance(50) ? sparse() : rnd32() & rnd32();
+        end
+        if (chance(50)) model.cdmask[1] = model.cdmask[0] | sparse();
+      end
+    endcase
+  endfunction
+
+  // wait until the pipeline is empty, then start a run
+  task automatic start_run();
+    repeat (3) tick(idle_entry(), 0, 0, 0);
+    tick(idle_entry(), 1, 0, 0);
+    pair_index = 0;
+    a_index = 0;
+    b_index = 0;
+    run_lost = 0;
+  endtask
+
+  task automatic do_reset(int unsigned cycles);
+    repeat (cycles) begin
+      cmp_entry_t junk = idle_entry();
+      junk.valid = chance(50);
+      tick(junk, chance(20), chance(20), 1);
+    end
+    cov_reset++;
+  endtask
+
+  // random traffic for a number of cycles; clear and loss of alignment at random points
+  task automatic random_traffic(int unsigned cycles, int unsigned density, bit allow_loss);
+    for (int unsigned n = 0; n < cycles; n++) begin
+      cmp_entry_t entry = idle_entry();
+      bit clear = 0;
+      if (allow_loss && !run_lost && chance(1)) run_lost = 1;
+      if (chance(density)) entry = run_lost ? gen_single(chance(60)) : gen_random_pair();
+      // CLEAR_COUNTERS only in a cycle with no record leaving (same-cycle order is not specified)
+      if (!model.s2_valid && chance(2)) begin
+        clear = 1;
+        cov_clear++;
+      end
+      tick(entry, 0, clear, 0);
+    end
+  endtask
+
+  // ----------------------------------------------------------------------------------------------
+  // Directed cases with explicit expectations (independent of the model's arithmetic)
+  // ----------------------------------------------------------------------------------------------
+  task automatic directed();
+    cmp_entry_t  entry;
+    int unsigned start_cycle;
+    // latency: one pair with a known mismatch, record exactly two cycles later
+    random_config(0);
+    start_run();
+    entry = gen_pair(32'h1234_5678, 32'h1234_5679);
+    start_cycle = cycle + 1;
+    tick(entry, 0, 0, 0);
+    tick(idle_entry(), 0, 0, 0);
+    checks++;
+    if (rec_valid) fail("record one cycle after the entry (latency must be 2)");
+    tick(idle_entry(), 0, 0, 0);
+    checks++;
+    if (rec_valid !== 1'b1 || record[REC_FLAGS_LSB+FLAG_MISMATCH] !== 1'b1 || mismatch !== 1'b1)
+      fail($sformatf("no mismatching record two cycles after the entry of cycle %0d", start_cycle));
+    tick(idle_entry(), 0, 0, 0);
+    repeat (3) tick(idle_entry(), 0, 0, 0);
+    checks++;
+    if (div_index !== 0 || div_a !== 32'h1234_5678 || div_b !== 32'h1234_5679 || div_diff !== 32'h1)
+      fail("first divergence registers after the directed mismatch");
+    if (pair_count !== 1 || mismatch_count !== 1) fail("counts after one mismatching pair");
+    // a second mismatch does not move the latch; masked difference does not count
+    model.dc_mask = 32'h0000_00F0;
+    tick(idle_entry(), 0, 0, 0);
+    tick(gen_pair(32'hAAAA_0000, 32'hAAAA_00F0), 0, 0, 0);  // masked difference
+    tick(gen_pair(32'h0000_0001, 32'h8000_0001), 0, 0, 0);  // second mismatch, index 2
+    repeat (4) tick(idle_entry(), 0, 0, 0);
+    checks++;
+    if (div_index !== 0 || div_a !== 32'h1234_5678) fail("first divergence latch moved by a later mismatch");
+    if (pair_count !== 3 || mismatch_count !== 2) fail("counts after three pairs, two mismatching");
+    // CLEAR_COUNTERS clears the counts but not the first-divergence latch
+    tick(idle_entry(), 0, 1, 0);
+    tick(idle_entry(), 0, 0, 0);
+    checks++;
+    if (pair_count !== 0 || mismatch_count !== 0) fail("counts not cleared by CLEAR_COUNTERS");
+    if (div_a !== 32'h1234_5678) fail("first divergence cleared by CLEAR_COUNTERS");
+    // a new run clears the latch; single-side entries never mismatch
+    random_config(0);
+    start_run();
+    tick(idle_entry(), 0, 0, 0);
+    checks++;
+    if (div_index !== 0 || div_a !== 0 || div_b !== 0 || div_diff !== 0 || pair_count !== 0)
+      fail("results not cleared in the arm cycle");
+    run_lost = 1;
+    for (int n = 0; n < 6; n++) tick(gen_single(n[0]), 0, 0, 0);
+    repeat (4) tick(idle_entry(), 0, 0, 0);
+    checks++;
+    if (mismatch_count !== 0 || pair_count !== 0 || div_b !== 0)
+      fail("single-side entries counted as pairs or mismatches");
+    // a QMASK 0 set always matches; a non-matching qualifier does not apply its mask
+    random_config(0);
+    model.qmask[2]  = 0;
+    model.qvalue[2] = 32'hFFFF_FFFF;
+    model.cdmask[2] = 32'h0000_FF00;
+    model.qmask[3]  = 32'hF000_0000;
+    model.qvalue[3] = 32'h5000_0000;
+    model.cdmask[3] = 32'h00FF_0000;
+    start_run();
+    tick(gen_pair(32'h0000_0000, 32'h0000_AB00), 0, 0, 0);  // set 2 hides it: masked difference
+    tick(gen_pair(32'h5000_0000, 32'h5012_0000), 0, 0, 0);  // set 3 qualifier matches: masked
+    tick(gen_pair(32'h6000_0000, 32'h6012_0000), 0, 0, 0);  // set 3 does not match: mismatch
+    repeat (4) tick(idle_entry(), 0, 0, 0);
+    checks++;
+    if (mismatch_count !== 1 || div_index !== 2 || div_diff !== 32'h0012_0000)
+      fail($sformatf(
+           "conditional sets: mismatches %0d div_index %0d diff %h", mismatch_count, div_index, div_diff));
+  endtask
+
+  initial begin
+    model = new();
+    model.reset_all();
+    checks = 0;
+    errors = 0;
+    cycle = 0;
+    model_valid = 0;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "all";
+    rng_state = 64'h9E37_79B9_7F4A_7C15 ^ (longint'(seed) << 17) ^ longint'(seed);
+    repeat (8) void'(rnd32());
+    $display("tb_comparator: test %s seed %0d", test_name, seed);
+    rst_n = 0;
+    do_reset(urange(2, 4));
+    if (test_name == "all" || test_name == "directed") directed();
+    if (test_name == "all" || test_name == "random" || test_name == "reset") begin
+      for (int run = 0; run < 60; run++) begin
+        random_config(run % 5 == 4 ? urange(0, 4) : run % 5);
+        start_run();
+        random_traffic(urange(100, 400), urange(20, 90), 1);
+        if (test_name != "random" && chance(50)) begin
+          random_traffic(urange(0, 30), 80, 0);
+          do_reset(urange(1, 3));
+        end
+      end
+    end
+    repeat (5) tick(idle_entry(), 0, 0, 0);
+    if (test_name == "all" || test_name == "random") begin
+      checks++;
+      if (cov_mismatch == 0 || cov_masked_diff == 0 || cov_single == 0 || cov_clear == 0 ||
+          cov_second_mis == 0 || cov_cond_hit == 0)
+        fail($sformatf(
+             "coverage: mismatch %0d masked %0d single %0d clear %0d second %0d cond %0d",
+             cov_mismatch,
+             cov_masked_diff,
+             cov_single,
+             cov_clear,
+             cov_second_mis,
+             cov_cond_hit
+             ));
+    end
+    if (test_name == "reset") begin
+      checks++;
+      if (cov_reset < 5) fail("too few resets in operation");
+    end
+    $display("checks: %0d  mismatching records %0d  masked differences %0d  single-side %0d  resets %0d",
+             checks, cov_mismatch, cov_masked_diff, cov_single, cov_reset);
+    if (errors == 0 && checks > 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED");
+      $fatal(1, "%0d errors", errors);
+    end
+  end
+
+endmodule

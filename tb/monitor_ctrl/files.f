@@ -1,0 +1,4 @@
+rtl/km_pkg.sv
+rtl/km_monitor_ctrl.sv
+tb/monitor_ctrl/mon_model.sv
+tb/monitor_ctrl/tb_monitor_ctrl.sv
