@@ -1,0 +1,4 @@
+rtl/km_pkg.sv
+rtl/km_edge_qualifier.sv
+tb/edge_qualifier/eq_model_pkg.sv
+tb/edge_qualifier/tb_edge_qualifier.sv

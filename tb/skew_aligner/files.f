@@ -1,0 +1,4 @@
+rtl/km_pkg.sv
+rtl/km_skew_aligner.sv
+tb/skew_aligner/al_model_pkg.sv
+tb/skew_aligner/tb_skew_aligner.sv

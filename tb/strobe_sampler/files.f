@@ -1,0 +1,4 @@
+rtl/km_pkg.sv
+rtl/km_strobe_sampler.sv
+tb/strobe_sampler/ss_model_pkg.sv
+tb/strobe_sampler/tb_strobe_sampler.sv
