@@ -271,6 +271,13 @@ module km_capture_ctrl
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done_pulse |-> o_done && (o_end_reason != END_NONE));
   a_ram_ctrl :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ram_ce == (o_ram_we || o_rd_grant));
+  // Before the trigger every presented record is written.
+  a_pre_writes_all :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == CAP_PRE) && !i_run_start && i_armed && !i_disarm && !i_trigger && i_rec_valid |-> o_ram_we);
+  // Reads fetch from the read pointer, the oldest unread record.
+  a_read_at_rd_ptr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_grant |-> (o_ram_addr == rd_ptr_r));
 `endif
 
 endmodule

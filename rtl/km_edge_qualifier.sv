@@ -247,6 +247,31 @@ module km_edge_qualifier
     i_run_start |=> (state_r == QUAL_WAIT) && (count_r == COUNT_START) && (cycle_count_r == '0)
                     && (viol_count_r == '0) && !viol_pending_r && !timeout_seen_r
                     && (timeout_cycles_r == '0));
+  // Two accepted edges of a run are at least MIN apart.
+  logic [PERIOD_W:0] sva_since_accept_r;
+  logic              sva_accept_seen_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_run_start) begin
+      sva_accept_seen_r  <= 1'b0;
+      sva_since_accept_r <= '0;
+    end else if (o_accept) begin
+      sva_accept_seen_r  <= 1'b1;
+      sva_since_accept_r <= (PERIOD_W + 1)'(1);
+    end else if (sva_since_accept_r != '1) begin
+      sva_since_accept_r <= sva_since_accept_r + 1'b1;
+    end
+  end
+  a_accept_gap_min :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_accept && sva_accept_seen_r |-> sva_since_accept_r >= {1'b0, i_min_period});
+  // The converse of a_accept_in_range and a_viol_is_short_edge.
+  a_accept_complete :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_armed && !i_run_start && (state_r == QUAL_LOCKED) && edge_now && !count_below_min && !count_above_max
+    |-> o_accept);
+  a_viol_complete :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_armed && !i_run_start && (state_r == QUAL_LOCKED) && edge_now && count_below_min |-> o_viol);
 `endif
 
 endmodule

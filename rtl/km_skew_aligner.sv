@@ -486,6 +486,25 @@ module km_skew_aligner
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (skew_min_r <= skew_r) && (skew_r <= skew_max_r) && (skew_min_r <= SKEW_ZERO) &&
     (skew_max_r >= SKEW_ZERO));
+  // pops: a pair whenever both sides wait while aligned; after the loss A first, else B
+  a_pair_when_both_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !i_run_start && !lost_r && nonempty_a && nonempty_b |=> o_pair);
+  a_drain_a_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !i_run_start && lost_r && nonempty_a |=> o_a_valid && !o_b_valid);
+  a_drain_b_when_a_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !i_run_start && lost_r && !nonempty_a && nonempty_b |=> o_b_valid && !o_a_valid);
+  // entries that leave after the loss are single-side and marked as lost entries
+  a_lost_entry_marked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    lost_r |=> (o_lost_entry == o_valid) && !(o_a_valid && o_b_valid));
+  // every entry carries its own side's cycle number
+  a_index_a_own :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_a_valid |-> (o_index + INDEX_ONE) == pop_count_a_r);
+  a_index_b_own :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_b_valid |-> (o_index + INDEX_ONE) == pop_count_b_r);
 `endif
 
 endmodule
