@@ -257,7 +257,7 @@ while the capture is open is a candidate.
   POST_LEN may exceed DEPTH - PRE_TRIG: the ring keeps wrapping while the readout drains it.
 * A record that would overwrite an unread record is not written: the capture ends with END_REASON = OVERFLOW and
   the OVERFLOW event. A record counts as read once the readout has fetched it from the SRAM.
-* A timeout of either side while triggered, or in the cycle of a timeout-caused trigger, ends the capture
+* A timeout of either side while triggered, or in the trigger cycle (whatever the cause), ends the capture
   (TIMEOUT); DISARM while triggered ends it (DISARM). A record presented in the cycle of such an end is not
   written.
 * At the end: the capture reports it (``o_done``) in the cycle after the *ending cycle* (the cycle of the last

@@ -1163,6 +1163,32 @@ module tb_top;
     wait_stream_done(8000);
     trig_level = 0;
     read_all_registers();
+    // 4b: ARM and SW_TRIGGER back to back right after that run, with no reset between: the new run must not
+    // inherit the previous run's pre-trigger count
+    // 4a: a run that keeps pre-trigger records: software trigger once pairs have been captured
+    cmd(CMD_ARM);
+    seq.marker = board_a.cur_index() + 3;
+    for (int unsigned wait_count = 0; wait_count < 20000 && model_reg(REG_PAIR_COUNT) < 10; wait_count++)
+      @(posedge clk);
+    cmd(CMD_SW_TRIGGER);
+    wait_capture_end(40000);
+    wait_stream_done(8000);
+    read_all_registers();
+    intent(model_reg(REG_PRE_COUNT) != 0, "the previous run kept pre-trigger records");
+    begin
+      km_axil_op arm_op;
+      km_axil_op trig_op;
+      arm_op  = axi.post_write(REG_CMD, 32'(1 << CMD_ARM), 4'hF);
+      trig_op = axi.post_write(REG_CMD, 32'(1 << CMD_SW_TRIGGER), 4'hF);
+      wait_op(trig_op);
+      intent(arm_op.exp_resp == RESP_OKAY && trig_op.exp_resp == RESP_OKAY, "re-ARM and SW_TRIGGER accepted");
+    end
+    wait_cycles(400);
+    cmd(CMD_DISARM);
+    wait_capture_end(2000);
+    wait_stream_done(4000);
+    read_all_registers();
+    intent(model_reg(REG_PRE_COUNT) == 0, "zero pre-trigger records after a run that had some");
     axi.fast  = 0;
     sink.mode = TREADY_RANDOM;
   endtask
@@ -1304,7 +1330,11 @@ module tb_top;
         while (!(seq.marker >= 0)) @(posedge clk);
         wait_cycles(200);
         foreach (cfg_regs[i]) begin
-          reg_write(cfg_regs[i], trng.next());
+          bit [31:0] value = trng.next();
+          // range-checked registers get a legal value, so only the armed rule can refuse the write
+          if (cfg_regs[i] inside {REG_MIN_PERIOD, REG_MAX_PERIOD}) value = 32'(2 + value % (MAX_PERIOD - 1));
+          if (cfg_regs[i] == REG_PRE_TRIG) value = value % DEPTH;
+          reg_write(cfg_regs[i], value);
           intent(last_exp == RESP_SLVERR, $sformatf("CFG write 0x%02h while armed refused", cfg_regs[i]));
           reg_read(cfg_regs[i]);
         end
