@@ -11,9 +11,9 @@ RTL_SRCS     := $(shell sed -n 's/^\(rtl\/.*\.sv\)$$/\1/p' rtl/rtl.f)
 SV_FILES     := $(shell find rtl tb formal -name '*.sv' 2>/dev/null | sort)
 BENCHES      := $(sort $(notdir $(wildcard tb/*)))
 TB_VFLAGS    := --binary --timing --assert --x-initial unique --x-assign unique -Wno-fatal \
-                -Wno-lint -Wno-style --build-jobs $(JOBS) -O1
+                -Wno-lint -Wno-style --build-jobs 2 -O1
 
-.PHONY: all lint elab test benches formal clean format
+.PHONY: all lint elab test benches formal clean format pnr
 all: lint elab test
 
 lint:
@@ -44,7 +44,8 @@ $(foreach b,$(BENCHES),$(eval $(call BENCH_RULE,$(b))))
 
 benches: $(foreach b,$(BENCHES),$(BUILD)/$(b)/Vtb_$(b))
 
-test: benches
+test:
+	$(MAKE) -j$(JOBS) benches
 	tests/run_tests.sh $(BUILD) $(KNOWNLIST) $(TESTLISTS)
 
 formal:
@@ -52,3 +53,10 @@ formal:
 
 clean:
 	rm -rf $(BUILD)
+
+# Release flow (outside per-landing CI): OpenROAD-flow-scripts on ASAP7, in a build folder outside the sources.
+FLOW_HOME ?= /opt/orfs/flow
+pnr:
+	mkdir -p $(BUILD)/pnr
+	cd $(BUILD)/pnr && KM_ROOT=$(CURDIR) $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  WORK_HOME=$(abspath $(BUILD))/pnr NUM_CORES=$(JOBS)

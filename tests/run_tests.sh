@@ -6,6 +6,7 @@ set -u
 build=$1 known=$2
 shift 2
 logs=$build/logs
+rm -rf "$logs"
 mkdir -p "$logs"
 run_one() {
   local build=$1 bench=$2 name=$3; shift 3
@@ -31,7 +32,7 @@ while read -r verdict name rest; do
   else echo "$verdict $name $rest"; fail=$((fail+1)); fi
 done <<< "$results"
 echo "measured targets:"
-cat "$logs"/*.log | grep -h '^TARGET' | sort | uniq -c | sed 's/^ */  /' || true
+cat "$logs"/*.log | grep -h '^TARGET' | sort | uniq -c | sed 's/^ *\([0-9]*\) /  \1 runs: /' || true
 echo "known-issue tests failing: $kfail"
 echo "$pass passed, $fail failed"
 [ "$fail" -eq 0 ] && [ "$pass" -gt 0 ]
