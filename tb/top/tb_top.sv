@@ -457,16 +457,10 @@ module tb_top;
     end
   endtask
 
-  // every register the map defines, compared with the model on read
-  task automatic read_all_registers();
-    bit [7:0] regs[$];
+  // The register map in three groups, each listed once: configuration (refused while armed), results
+  // (read-only), and the control registers that are neither.
+  function automatic void cfg_registers(ref bit [7:0] regs[$]);
     regs = '{
-        REG_ID,
-        REG_PARAMS,
-        REG_CMD,
-        REG_STATUS,
-        REG_EVENTS,
-        REG_IRQ_ENABLE,
         REG_EDGE_CFG,
         REG_MIN_PERIOD,
         REG_MAX_PERIOD,
@@ -475,7 +469,16 @@ module tb_top;
         REG_START_VALUE,
         REG_TRIG_ENABLE,
         REG_PRE_TRIG,
-        REG_POST_LEN,
+        REG_POST_LEN
+    };
+    for (int k = 0; k < 3 * NUM_COND; k++) regs.push_back(REG_COND_BASE + 8'(4 * k));
+  endfunction
+
+  function automatic void result_registers(ref bit [7:0] regs[$]);
+    regs = '{
+        REG_ID,
+        REG_PARAMS,
+        REG_STATUS,
         REG_DIV_INDEX,
         REG_DIV_A,
         REG_DIV_B,
@@ -495,7 +498,17 @@ module tb_top;
         REG_POST_COUNT,
         REG_END_REASON
     };
-    for (int k = 0; k < 3 * NUM_COND; k++) regs.push_back(REG_COND_BASE + 8'(4 * k));
+  endfunction
+
+  // every register the map defines, compared with the model on read
+  task automatic read_all_registers();
+    bit [7:0] regs [$];
+    bit [7:0] group[$];
+    regs = '{REG_CMD, REG_EVENTS, REG_IRQ_ENABLE};
+    cfg_registers(group);
+    regs = {regs, group};
+    result_registers(group);
+    regs = {regs, group};
     foreach (regs[i]) reg_read(regs[i]);
   endtask
 
@@ -1237,29 +1250,7 @@ module tb_top;
         intent(last_exp == RESP_SLVERR, $sformatf("unmapped write 0x%02h", addr));
       end
     end
-    ro_regs = '{
-        REG_ID,
-        REG_PARAMS,
-        REG_STATUS,
-        REG_DIV_INDEX,
-        REG_DIV_A,
-        REG_DIV_B,
-        REG_DIV_DIFF,
-        REG_PAIR_COUNT,
-        REG_MISMATCH_COUNT,
-        REG_CYCLES_A,
-        REG_CYCLES_B,
-        REG_VIOL_COUNT_A,
-        REG_VIOL_COUNT_B,
-        REG_SKEW,
-        REG_TIMEOUT_A_CYCLES,
-        REG_TIMEOUT_B_CYCLES,
-        REG_TRIG_CAUSE,
-        REG_TRIG_INDEX,
-        REG_PRE_COUNT,
-        REG_POST_COUNT,
-        REG_END_REASON
-    };
+    result_registers(ro_regs);
     foreach (ro_regs[i]) begin
       reg_write(ro_regs[i], trng.next(), 4'(trng.range(1, 15)));
       intent(last_exp == RESP_SLVERR, $sformatf("read-only write 0x%02h", ro_regs[i]));
@@ -1312,18 +1303,7 @@ module tb_top;
     run.expect_div = 1;
     run.irq_enable = 9'(1 << EV_DIVERGED);
     run.seq_check = 1;
-    cfg_regs = '{
-        REG_EDGE_CFG,
-        REG_MIN_PERIOD,
-        REG_MAX_PERIOD,
-        REG_DC_MASK,
-        REG_START_MASK,
-        REG_START_VALUE,
-        REG_TRIG_ENABLE,
-        REG_PRE_TRIG,
-        REG_POST_LEN
-    };
-    for (int k = 0; k < 3 * NUM_COND; k++) cfg_regs.push_back(REG_COND_BASE + 8'(4 * k));
+    cfg_registers(cfg_regs);
     seq.marker = -1;
     fork
       begin
