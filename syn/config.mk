@@ -16,6 +16,3 @@ export ADDITIONAL_LIBS     = $(PLATFORM_DIR)/lib/NLDM/fakeram_256x128.lib
 export MACRO_PLACE_HALO    = 2 2
 export CORE_UTILIZATION    = 40
 export PLACE_DENSITY       = 0.55
-# Hold is repaired with margin: detailed routing took up to 15 ps of hold slack at the SRAM macro's data pins
-# (fast corner) after the repair at zero margin.
-export HOLD_SLACK_MARGIN   = 20
