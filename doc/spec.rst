@@ -450,6 +450,20 @@ reset during operation                    everything returns to reset state; the
 Verification
 ============
 
+Test-plan cover points (SVA ``cover`` at the end of the unit; ``make coverage`` fails if one is never hit):
+
+======================== ========================================================================================
+unit                     cover points
+======================== ========================================================================================
+glitch filter            a pulse of FILTER_LEN-1 samples removed; a pulse of FILTER_LEN samples taken
+skew aligner             skew of exactly MAX_SKEW with A leading and with B leading while aligned; loss with A
+                         leading and with B leading; both FIFOs holding entries after the loss
+capture ring             a trigger in the first armed cycle; a post-trigger write that wraps the ring; each end
+                         reason (POST_LEN, OVERFLOW, TIMEOUT, DISARM)
+stream readout           a beat stalled by TREADY; the TLAST beat accepted
+======================== ========================================================================================
+
+
 Unit benches for the filter, qualifier, sampler, aligner, comparator, capture and readout, registers and
 monitor control, and one top-level bench, all in SystemVerilog under Verilator with assertions on. The top-level
 bench drives an original-board model (bus clock with ringing, glitches and floating bits) and a replica model

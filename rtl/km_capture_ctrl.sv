@@ -278,6 +278,21 @@ module km_capture_ctrl
   // Reads fetch from the read pointer, the oldest unread record.
   a_read_at_rd_ptr :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_grant |-> (o_ram_addr == rd_ptr_r));
+  // Test-plan cover points: a trigger in the first armed cycle, a post-trigger write that wraps the ring,
+  // the overflow stop, and each other way a capture ends.
+  c_trigger_first_cycle :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_run_start ##1 i_trigger);
+  c_post_write_wraps :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == CAP_POST) && write_en && (wr_ptr_r == HELD_MAX));
+  c_overflow_stop :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_done_pulse && (o_end_reason == END_OVERFLOW));
+  c_end_post_len :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_done_pulse && (o_end_reason == END_POST_LEN));
+  c_end_timeout :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_done_pulse && (o_end_reason == END_TIMEOUT));
+  c_end_disarm :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_done_pulse && (o_end_reason == END_DISARM));
 `endif
 
 endmodule

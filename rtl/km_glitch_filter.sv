@@ -65,6 +65,17 @@ module km_glitch_filter
     a_full_window_low_taken :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) all_low[pin] |=> !level_r[pin]);
   end
+  // Test-plan cover points: a pulse of FILTER_LEN-1 samples is removed; a pulse of FILTER_LEN samples passes.
+  logic [PINS-1:0] short_pulse_removed;
+  logic [PINS-1:0] min_pulse_taken;
+  for (genvar pin = 0; pin < PINS; pin++) begin : g_cover
+    assign short_pulse_removed[pin] = !level_r[pin] && (window[pin] == {{HIST_LEN{1'b1}}, 1'b0});
+    assign min_pulse_taken[pin]     = !level_r[pin] && all_high[pin];
+  end
+  c_short_pulse_removed :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) |short_pulse_removed);
+  c_min_pulse_taken :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) |min_pulse_taken);
 `endif
 
 endmodule

@@ -111,7 +111,7 @@ module km_monitor_ctrl
         if (i_cmd_disarm) begin
           state_nxt = MON_IDLE;
         end else if (trigger_now) begin
-          // A capture that ends in its own trigger cycle (POST_LEN = 0, timeout trigger) goes straight back.
+          // Kept for a done pulse in the trigger cycle itself; the capture ring reports its end later.
           state_nxt = capture_done ? MON_IDLE : MON_TRIGGERED;
         end
       end

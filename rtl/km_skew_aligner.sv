@@ -505,6 +505,17 @@ module km_skew_aligner
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_a_valid |-> (o_index + INDEX_ONE) == pop_count_a_r);
   a_index_b_own :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_b_valid |-> (o_index + INDEX_ONE) == pop_count_b_r);
+  // Test-plan cover points: skew of exactly MAX_SKEW either way while aligned, then the loss either way.
+  c_skew_max_a_leads :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) !lost_r && (skew_r == SKEW_LIMIT_POS));
+  c_skew_max_b_leads :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) !lost_r && (skew_r == SKEW_LIMIT_NEG));
+  c_lost_a_leads :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) lose_now && (skew_nxt > SKEW_ZERO));
+  c_lost_b_leads :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) lose_now && (skew_nxt < SKEW_ZERO));
+  c_drain_after_loss :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) lost_r && nonempty_a && nonempty_b);
 `endif
 
 endmodule

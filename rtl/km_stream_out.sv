@@ -140,6 +140,11 @@ module km_stream_out
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_axis_tvalid |-> i_triggered && o_busy);
   a_fetch_only_triggered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_req |-> i_triggered && i_rd_avail);
+  // Test-plan cover points: a beat stalled by TREADY, and the final beat with TLAST.
+  c_beat_stalled :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_axis_tvalid && !i_axis_tready);
+  c_tlast_accepted :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_axis_tlast && i_axis_tready);
 `endif
 
 endmodule
