@@ -9,7 +9,7 @@ KNOWNLIST    := tests/cases/known_issues.txt
 VERIBLE_FLAGS := --column_limit=110
 RTL_SRCS     := $(shell sed -n 's/^\(rtl\/.*\.sv\)$$/\1/p' rtl/rtl.f)
 SV_FILES     := $(shell find rtl tb formal -name '*.sv' 2>/dev/null | sort)
-BENCHES      := $(sort $(notdir $(wildcard tb/*)))
+BENCHES      := $(sort $(notdir $(patsubst %/files.f,%,$(wildcard tb/*/files.f))))
 TB_VFLAGS    := --binary --timing --assert --x-initial unique --x-assign unique -Wno-fatal \
                 -Wno-lint -Wno-style --build-jobs 2 -O1
 
@@ -48,6 +48,26 @@ test:
 	$(MAKE) -j$(JOBS) benches
 	tests/run_tests.sh $(BUILD) $(KNOWNLIST) $(TESTLISTS)
 
+# Coverage: each bench of the test lists rebuilt with line, branch and user coverage in $(BUILD)/cov/<bench>,
+# every test line run once, merged with verilator_coverage and reported per RTL file (tests/coverage.sh).
+COV_VFLAGS   := $(TB_VFLAGS) --coverage-line --coverage-user
+COV_WAIVERS  := tests/coverage_waivers.txt
+COV_BENCHES  := $(sort $(shell grep -hvE '^\s*(\#|$$)' $(TESTLISTS) | awk '{print $$1}'))
+define COV_RULE
+$(BUILD)/cov/$(1)/Vtb_$(1): $(wildcard rtl/*.sv rtl/*/*.sv rtl/*.f tb/$(1)/*)
+	mkdir -p $(BUILD)/cov
+	$(VERILATOR) $(COV_VFLAGS) --top-module tb_$(1) -f tb/$(1)/files.f --Mdir $(BUILD)/cov/$(1) -o Vtb_$(1) \
+	  > $(BUILD)/cov/$(1).build.log 2>&1 || { tail -40 $(BUILD)/cov/$(1).build.log; exit 1; }
+endef
+$(foreach b,$(COV_BENCHES),$(eval $(call COV_RULE,$(b))))
+
+.PHONY: coverage cov-benches
+cov-benches: $(foreach b,$(COV_BENCHES),$(BUILD)/cov/$(b)/Vtb_$(b))
+
+coverage:
+	$(MAKE) -j$(JOBS) cov-benches
+	tests/coverage.sh $(BUILD)/cov $(KNOWNLIST) $(COV_WAIVERS) $(TESTLISTS)
+
 formal:
 	$(MAKE) -C formal BUILD=$(abspath $(BUILD))/formal
 
@@ -60,3 +80,38 @@ pnr:
 	mkdir -p $(BUILD)/pnr
 	cd $(BUILD)/pnr && KM_ROOT=$(CURDIR) $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  WORK_HOME=$(abspath $(BUILD))/pnr NUM_CORES=$(JOBS)
+
+# Gate-level release checks on the routed netlist (after make pnr; outside the per-landing CI).
+# gatesim_top: the top-level bench tb/top on the netlist under Verilator, one test. The platform's UDP flop
+# model is replaced by tb/gate/asap7_dff_verilator.v (Verilator mis-evaluates it); combinational cells as shipped.
+# gatesim_reset: tb/gate/tb_gate_reset.v in Icarus on the netlist with the platform's cell models, from X.
+NETLIST      ?= $(BUILD)/pnr/results/asap7/kestrel_match/base/6_final.v
+ASAP7_CELLS  := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_TEST    ?= +test=diverge +seed=1
+GATE_SEED    ?= 1
+GATE_VCELLS  := $(filter-out %_SEQ_RVT_TT_220101.v,$(wildcard $(ASAP7_CELLS)/*RVT*.v)) \
+                $(ASAP7_CELLS)/dff.v $(ASAP7_CELLS)/empty.v
+GATE_VERDICT  = grep -q '^TEST PASSED' $(1) && ! grep -q '^TEST FAILED' $(1)
+
+.PHONY: gatesim gatesim_top gatesim_reset gate_netlist
+gatesim: gatesim_top gatesim_reset
+
+gate_netlist:
+	@test -s $(NETLIST) || { echo "gatesim: no netlist at $(NETLIST) (run make pnr)"; exit 1; }
+
+gatesim_top: gate_netlist
+	mkdir -p $(BUILD)/gate_top
+	$(VERILATOR) $(TB_VFLAGS) -Wno-SPECIFYIGN --timescale 1ps/1ps --top-module tb_top tb/gate/gate_waivers.vlt \
+	  -f tb/gate/top_files.f $(NETLIST) $(GATE_VCELLS) --Mdir $(BUILD)/gate_top -o Vtb_top \
+	  > $(BUILD)/gate_top.build.log 2>&1 || { tail -40 $(BUILD)/gate_top.build.log; exit 1; }
+	$(BUILD)/gate_top/Vtb_top +verilator+rand+reset+2 +verilator+seed+$(GATE_SEED) $(GATE_TEST) \
+	  > $(BUILD)/gate_top.log 2>&1; rc=$$?; tail -8 $(BUILD)/gate_top.log; \
+	  [ $$rc -eq 0 ] && $(call GATE_VERDICT,$(BUILD)/gate_top.log)
+
+gatesim_reset: gate_netlist
+	mkdir -p $(BUILD)/gate_reset
+	iverilog -g2012 -DSYNTHESIS -s tb_gate_reset -o $(BUILD)/gate_reset/tb_gate_reset.vvp tb/gate/tb_gate_reset.v \
+	  $(NETLIST) $(wildcard $(ASAP7_CELLS)/*RVT*.v) $(ASAP7_CELLS)/empty.v rtl/model/fakeram_256x128.sv \
+	  > $(BUILD)/gate_reset.build.log 2>&1 || { grep -v 'ifnone with an edge' $(BUILD)/gate_reset.build.log; exit 1; }
+	vvp -n $(BUILD)/gate_reset/tb_gate_reset.vvp > $(BUILD)/gate_reset.log 2>&1; rc=$$?; \
+	  cat $(BUILD)/gate_reset.log; [ $$rc -eq 0 ] && $(call GATE_VERDICT,$(BUILD)/gate_reset.log)
