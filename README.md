@@ -105,8 +105,8 @@ Each entry: what, and why.
   MISMATCH_COUNT, DIV_* and the DIVERGED event can still change once the monitor is IDLE; the specification does
   not define this, and the reference model does not check those results in that case.
 - The AXI4-Lite write is decoded, byte-merged and range-checked in the cycle of its last handshake, straight from
-  the input ports into every register enable, because the specification makes fields change at that edge; it met
-  timing in the flow runs seen so far, but it is the longest input path of the block.
+  the input ports into every register enable, because the specification makes fields change at that edge; setup
+  was met in the one complete flow run, but it is the longest input path of the block.
 - With MIN_PERIOD above MAX_PERIOD (both legal on their own) no edge is accepted and, after a violation at count
   MAX, the timeout comes one cycle later than the specification's table reads; the case is not tested.
 - The 32-bit cycle, pair and mismatch counters are never driven to saturation in simulation (too many cycles);
