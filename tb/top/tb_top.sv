@@ -1118,6 +1118,26 @@ module tb_top;
   endtask
 
   // a trigger in the first armed cycle: right after reset (software) and by i_trig_in sampled at ARM
+  // ARM and SW_TRIGGER written back to back, so the trigger is taken in the first armed cycle; then disarm,
+  // drain and check that the capture has no pre-trigger part
+  task automatic arm_and_trigger_at_once(string label);
+    km_axil_op arm_op;
+    km_axil_op trig_op;
+    arm_op  = axi.post_write(REG_CMD, 32'(1 << CMD_ARM), 4'hF);
+    trig_op = axi.post_write(REG_CMD, 32'(1 << CMD_SW_TRIGGER), 4'hF);
+    wait_op(trig_op);
+    intent(arm_op.exp_resp == RESP_OKAY && trig_op.exp_resp == RESP_OKAY, $sformatf(
+           "ARM and SW_TRIGGER accepted %s", label));
+    $display("arm-trigger %s: ARM performed %0d, SW_TRIGGER %0d, trigger taken %0d", label,
+             arm_op.performed_cycle, trig_op.performed_cycle, model.trigger_cycle);
+    wait_cycles(400);
+    cmd(CMD_DISARM);
+    wait_capture_end(2000);
+    wait_stream_done(4000);
+    read_all_registers();
+    intent(model_reg(REG_PRE_COUNT) == 0, $sformatf("zero pre-trigger records %s", label));
+  endtask
+
   task automatic test_trig_first();
     run_t   run;
     longint arm_cycle;
@@ -1125,22 +1145,7 @@ module tb_top;
     do_reset(3);
     axi.fast  = 1;
     sink.mode = TREADY_HIGH;
-    begin
-      km_axil_op arm_op;
-      km_axil_op trig_op;
-      arm_op  = axi.post_write(REG_CMD, 32'(1 << CMD_ARM), 4'hF);
-      trig_op = axi.post_write(REG_CMD, 32'(1 << CMD_SW_TRIGGER), 4'hF);
-      wait_op(trig_op);
-      intent(arm_op.exp_resp == RESP_OKAY && trig_op.exp_resp == RESP_OKAY, "ARM and SW_TRIGGER accepted");
-      $display("reset-arm-trigger: ARM performed %0d, SW_TRIGGER %0d, trigger taken %0d",
-               arm_op.performed_cycle, trig_op.performed_cycle, model.trigger_cycle);
-    end
-    wait_cycles(400);
-    cmd(CMD_DISARM);
-    wait_capture_end(2000);
-    wait_stream_done(4000);
-    read_all_registers();
-    intent(model_reg(REG_PRE_COUNT) == 0, "zero pre-trigger records after reset");
+    arm_and_trigger_at_once("after reset");
     // 2: external trigger sampled at the edge that performs ARM: the first armed cycle
     run = default_run();
     run.trig_enable = 6'(1 << CAUSE_EXTERNAL) | TRIG_ENABLE_RESET;
@@ -1188,20 +1193,7 @@ module tb_top;
     wait_stream_done(8000);
     read_all_registers();
     intent(model_reg(REG_PRE_COUNT) != 0, "the previous run kept pre-trigger records");
-    begin
-      km_axil_op arm_op;
-      km_axil_op trig_op;
-      arm_op  = axi.post_write(REG_CMD, 32'(1 << CMD_ARM), 4'hF);
-      trig_op = axi.post_write(REG_CMD, 32'(1 << CMD_SW_TRIGGER), 4'hF);
-      wait_op(trig_op);
-      intent(arm_op.exp_resp == RESP_OKAY && trig_op.exp_resp == RESP_OKAY, "re-ARM and SW_TRIGGER accepted");
-    end
-    wait_cycles(400);
-    cmd(CMD_DISARM);
-    wait_capture_end(2000);
-    wait_stream_done(4000);
-    read_all_registers();
-    intent(model_reg(REG_PRE_COUNT) == 0, "zero pre-trigger records after a run that had some");
+    arm_and_trigger_at_once("after a run that had pre-trigger records");
     axi.fast  = 0;
     sink.mode = TREADY_RANDOM;
   endtask
