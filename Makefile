@@ -7,7 +7,6 @@ TOP          := kestrel_match
 TESTLISTS    ?= $(filter-out $(KNOWNLIST),$(wildcard tests/cases/*.txt))
 KNOWNLIST    := tests/cases/known_issues.txt
 VERIBLE_FLAGS := --column_limit=110
-RTL_SRCS     := $(shell sed -n 's/^\(rtl\/.*\.sv\)$$/\1/p' rtl/rtl.f)
 SV_FILES     := $(shell find rtl tb formal -name '*.sv' 2>/dev/null | sort)
 BENCHES      := $(sort $(notdir $(patsubst %/files.f,%,$(wildcard tb/*/files.f))))
 TB_VFLAGS    := --binary --timing --assert --x-initial unique --x-assign unique -Wno-fatal \
@@ -34,13 +33,14 @@ format:
 	for f in $(SV_FILES); do verible-verilog-format $(VERIBLE_FLAGS) --inplace $$f; done
 
 # Every bench tb/<name>/ has files.f (paths from the repository root) and a top module tb_<name>.
+# BENCH_RULE(name, build folder, extra flags): the normal build and the coverage build share it.
 define BENCH_RULE
-$(BUILD)/$(1)/Vtb_$(1): $(wildcard rtl/*.sv rtl/*/*.sv rtl/*.f tb/$(1)/*)
-	mkdir -p $(BUILD)
-	$(VERILATOR) $(TB_VFLAGS) --top-module tb_$(1) -f tb/$(1)/files.f --Mdir $(BUILD)/$(1) -o Vtb_$(1) \
-	  > $(BUILD)/$(1).build.log 2>&1 || { tail -40 $(BUILD)/$(1).build.log; exit 1; }
+$(2)/$(1)/Vtb_$(1): $(wildcard rtl/*.sv rtl/*/*.sv rtl/*.f tb/$(1)/*)
+	mkdir -p $(2)
+	$(VERILATOR) $(TB_VFLAGS) $(3) --top-module tb_$(1) -f tb/$(1)/files.f --Mdir $(2)/$(1) -o Vtb_$(1) \
+	  > $(2)/$(1).build.log 2>&1 || { tail -40 $(2)/$(1).build.log; exit 1; }
 endef
-$(foreach b,$(BENCHES),$(eval $(call BENCH_RULE,$(b))))
+$(foreach b,$(BENCHES),$(eval $(call BENCH_RULE,$(b),$(BUILD))))
 
 benches: $(foreach b,$(BENCHES),$(BUILD)/$(b)/Vtb_$(b))
 
@@ -50,16 +50,10 @@ test:
 
 # Coverage: each bench of the test lists rebuilt with line, branch and user coverage in $(BUILD)/cov/<bench>,
 # every test line run once, merged with verilator_coverage and reported per RTL file (tests/coverage.sh).
-COV_VFLAGS   := $(TB_VFLAGS) --coverage-line --coverage-user
+COV_FLAGS    := --coverage-line --coverage-user
 COV_WAIVERS  := tests/coverage_waivers.txt
 COV_BENCHES  := $(sort $(shell grep -hvE '^\s*(\#|$$)' $(TESTLISTS) | awk '{print $$1}'))
-define COV_RULE
-$(BUILD)/cov/$(1)/Vtb_$(1): $(wildcard rtl/*.sv rtl/*/*.sv rtl/*.f tb/$(1)/*)
-	mkdir -p $(BUILD)/cov
-	$(VERILATOR) $(COV_VFLAGS) --top-module tb_$(1) -f tb/$(1)/files.f --Mdir $(BUILD)/cov/$(1) -o Vtb_$(1) \
-	  > $(BUILD)/cov/$(1).build.log 2>&1 || { tail -40 $(BUILD)/cov/$(1).build.log; exit 1; }
-endef
-$(foreach b,$(COV_BENCHES),$(eval $(call COV_RULE,$(b))))
+$(foreach b,$(COV_BENCHES),$(eval $(call BENCH_RULE,$(b),$(BUILD)/cov,$(COV_FLAGS))))
 
 .PHONY: coverage cov-benches
 cov-benches: $(foreach b,$(COV_BENCHES),$(BUILD)/cov/$(b)/Vtb_$(b))
