@@ -3,31 +3,41 @@ SHELL        := /bin/bash
 BUILD        ?= build
 VERILATOR    ?= verilator
 JOBS         ?= $(shell nproc)
-TOP          := kestrel_match
-TESTLISTS    ?= $(filter-out $(KNOWNLIST),$(wildcard tests/cases/*.txt))
 KNOWNLIST    := tests/cases/known_issues.txt
+TESTLISTS    ?= $(filter-out $(KNOWNLIST),$(wildcard tests/cases/*.txt))
 VERIBLE_FLAGS := --column_limit=110
 SV_FILES     := $(shell find rtl tb formal -name '*.sv' 2>/dev/null | sort)
-BENCHES      := $(sort $(notdir $(patsubst %/files.f,%,$(wildcard tb/*/files.f))))
 TB_VFLAGS    := --binary --timing --assert --x-initial unique --x-assign unique -Wno-fatal \
                 -Wno-lint -Wno-style --build-jobs 2 -O1
+
+# Blocks: the monitor (match) and each companion, with its top module and simulation file list. A companion's
+# own lint waivers, if any, are rtl/<block>/lint_waivers.vlt.
+BLOCKS       ?= match
+TOP_match    := kestrel_match
+FILES_match  := rtl/sim.f
+WAIVE_match  := rtl/lint_waivers.vlt
+TOP_sig      := kestrel_sig
+FILES_sig    := rtl/sig/files.f
+TOP_meter    := kestrel_meter
+FILES_meter  := rtl/meter/files.f
+waivers_of    = $(or $(WAIVE_$(1)),$(wildcard rtl/$(1)/lint_waivers.vlt))
 
 .PHONY: all lint elab test benches formal clean format pnr
 all: lint elab test
 
 lint:
-	$(VERILATOR) --lint-only -Wall --top-module $(TOP) rtl/lint_waivers.vlt -f rtl/sim.f
-	slang --quiet --top $(TOP) -f rtl/sim.f
+	$(foreach b,$(BLOCKS),$(VERILATOR) --lint-only -Wall --top-module $(TOP_$(b)) $(call waivers_of,$(b)) \
+	  -f $(FILES_$(b)) && slang --quiet --top $(TOP_$(b)) -f $(FILES_$(b)) &&) true
 	@bad=0; for f in $(SV_FILES); do verible-verilog-format $(VERIBLE_FLAGS) --verify $$f >/dev/null 2>&1 \
 	  || { echo "format: $$f differs from verible-verilog-format $(VERIBLE_FLAGS)"; bad=1; }; done; exit $$bad
-	@echo "lint: clean"
+	@echo "lint: clean ($(BLOCKS))"
 
-ELAB_YS := read_slang -f rtl/sim.f --top $(TOP); hierarchy -check -top $(TOP); proc; flatten; opt_clean; \
-           select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr; check -assert -noinit
+ELAB_YS = read_slang -f $(FILES_$(1)) --top $(TOP_$(1)); hierarchy -check -top $(TOP_$(1)); proc; flatten; \
+          opt_clean; select -assert-none t:$$$$dlatch t:$$$$adlatch t:$$$$dlatchsr t:$$$$sr; check -assert -noinit
 elab:
 	mkdir -p $(BUILD)
-	TMPDIR=/tmp yosys -q -l $(BUILD)/elab.log -p '$(ELAB_YS)'
-	@echo "elab: no latch, loop, undriven or multiply driven net"
+	$(foreach b,$(BLOCKS),TMPDIR=/tmp yosys -q -l $(BUILD)/elab_$(b).log -p '$(call ELAB_YS,$(b))' &&) true
+	@echo "elab: no latch, loop, undriven or multiply driven net ($(BLOCKS))"
 
 format:
 	for f in $(SV_FILES); do verible-verilog-format $(VERIBLE_FLAGS) --inplace $$f; done
@@ -35,14 +45,16 @@ format:
 # Every bench tb/<name>/ has files.f (paths from the repository root) and a top module tb_<name>.
 # BENCH_RULE(name, build folder, extra flags): the normal build and the coverage build share it.
 define BENCH_RULE
-$(2)/$(1)/Vtb_$(1): $(wildcard rtl/*.sv rtl/*/*.sv rtl/*.f tb/$(1)/*)
+$(2)/$(1)/Vtb_$(1): $(wildcard rtl/*.sv rtl/*/*.sv rtl/*.f rtl/*/*.f tb/$(1)/*)
 	mkdir -p $(2)
 	$(VERILATOR) $(TB_VFLAGS) $(3) --top-module tb_$(1) -f tb/$(1)/files.f --Mdir $(2)/$(1) -o Vtb_$(1) \
 	  > $(2)/$(1).build.log 2>&1 || { tail -40 $(2)/$(1).build.log; exit 1; }
 endef
-$(foreach b,$(BENCHES),$(eval $(call BENCH_RULE,$(b),$(BUILD))))
+# make test builds the benches its test lists name (every list by default).
+TEST_BENCHES := $(sort $(shell grep -hvE '^\s*(\#|$$)' $(TESTLISTS) | awk '{print $$1}'))
+$(foreach b,$(TEST_BENCHES),$(eval $(call BENCH_RULE,$(b),$(BUILD))))
 
-benches: $(foreach b,$(BENCHES),$(BUILD)/$(b)/Vtb_$(b))
+benches: $(foreach b,$(TEST_BENCHES),$(BUILD)/$(b)/Vtb_$(b))
 
 test:
 	$(MAKE) -j$(JOBS) benches
@@ -52,7 +64,7 @@ test:
 # every test line run once, merged with verilator_coverage and reported per RTL file (tests/coverage.sh).
 COV_FLAGS    := --coverage-line --coverage-user
 COV_WAIVERS  := tests/coverage_waivers.txt
-COV_BENCHES  := $(sort $(shell grep -hvE '^\s*(\#|$$)' $(TESTLISTS) | awk '{print $$1}'))
+COV_BENCHES  := $(TEST_BENCHES)
 $(foreach b,$(COV_BENCHES),$(eval $(call BENCH_RULE,$(b),$(BUILD)/cov,$(COV_FLAGS))))
 
 .PHONY: coverage cov-benches
@@ -60,7 +72,8 @@ cov-benches: $(foreach b,$(COV_BENCHES),$(BUILD)/cov/$(b)/Vtb_$(b))
 
 coverage:
 	$(MAKE) -j$(JOBS) cov-benches
-	tests/coverage.sh $(BUILD)/cov $(KNOWNLIST) $(COV_WAIVERS) $(TESTLISTS)
+	COV_FILELISTS="$(foreach b,$(BLOCKS),$(FILES_$(b)))" \
+	  tests/coverage.sh $(BUILD)/cov $(KNOWNLIST) $(COV_WAIVERS) $(TESTLISTS)
 
 formal:
 	$(MAKE) -C formal BUILD=$(abspath $(BUILD))/formal
@@ -69,11 +82,16 @@ clean:
 	rm -rf $(BUILD)
 
 # Release flow (outside per-landing CI): OpenROAD-flow-scripts on ASAP7, in a build folder outside the sources.
-FLOW_HOME ?= /opt/orfs/flow
+# make pnr BLOCK=<block>: the monitor's settings are in syn/, a companion's in syn/<block>/. FLOW_TARGET picks a
+# stage of the flow (for example synth or floorplan); empty runs it to the end.
+FLOW_HOME   ?= /opt/orfs/flow
+BLOCK       ?= match
+FLOW_TARGET ?=
+SYN_DIR      = $(if $(filter match,$(BLOCK)),syn,syn/$(BLOCK))
 pnr:
 	mkdir -p $(BUILD)/pnr
-	cd $(BUILD)/pnr && KM_ROOT=$(CURDIR) $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	  WORK_HOME=$(abspath $(BUILD))/pnr NUM_CORES=$(JOBS)
+	cd $(BUILD)/pnr && KM_ROOT=$(CURDIR) $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/$(SYN_DIR)/config.mk \
+	  WORK_HOME=$(abspath $(BUILD))/pnr NUM_CORES=$(JOBS) $(FLOW_TARGET)
 
 # Gate-level release checks on the routed netlist (after make pnr; outside the per-landing CI).
 # gatesim_top: the top-level bench tb/top on the netlist under Verilator, one test. The platform's UDP flop

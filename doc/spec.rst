@@ -307,6 +307,24 @@ Monitor control
 (front-end counters and flags, aligner, first-divergence latch and counts, capture pointers, EVENTS, trigger
 cause and index, ``o_trigger``). The state is ARMED from the next cycle.
 
+ARM is refused (SLVERR, the whole CMD write has no effect, the monitor stays IDLE) while the readout is busy and
+while the MIN_PERIOD register holds a value above the MAX_PERIOD register: each is legal alone, but together no
+edge could ever be accepted.
+
+Run end. The run ends in the first IDLE cycle after ARMED or TRIGGERED (two cycles after the capture's ending
+cycle, or the cycle after a DISARM pulse before a trigger). From that cycle until the next arm cycle the results
+are final:
+
+* the front ends are off (no accept, violation or timeout pulse; cycle, violation and timeout figures hold);
+* the aligner pushes and pops nothing; the entries still in its FIFOs are discarded, and STARTED_A/B, ALIGN_LOST
+  and SKEW hold;
+* the comparator takes no new entry and discards what is still in its two stages: no pair or mismatch is counted,
+  the first-divergence latch holds, and no DIVERGED or ALIGN_LOST event is set.
+
+A record that leaves the comparator in the last armed cycle is still counted, and its events are set in the first
+IDLE cycle as usual; from the cycle after that no result register, counter or event of the datapath changes. The
+readout still finishes the records that were written.
+
 Trigger causes (TRIG_ENABLE bits; reset value 0x13):
 
 === ============ =========================================================================================
@@ -435,6 +453,7 @@ MIN/MAX_PERIOD outside 2..MAX_PERIOD,     SLVERR; no effect
 PRE_TRIG above DEPTH-1
 CMD with both ARM and DISARM              SLVERR; no effect
 ARM while armed or the readout is busy    SLVERR; no effect (the whole CMD write is refused)
+ARM with MIN_PERIOD above MAX_PERIOD      SLVERR; no effect (the whole CMD write is refused; stays IDLE)
 DISARM or SW_TRIGGER with nothing to act  OKAY; no effect
 TREADY held low                           capture stops before overwriting an unread record; OVERFLOW;
                                           TLAST on the last written record
@@ -445,6 +464,8 @@ bus-clock edge too late                   seen as a timeout first; the late edge
 glitch shorter than FILTER_LEN samples    removed by the filter
 skew beyond MAX_SKEW                      ALIGN_LOST; never reported as a mismatch
 reset during operation                    everything returns to reset state; the stream drops at once
+bus cycles after the run ends             not taken; aligner entries left at the run end are discarded;
+                                          results and events hold until the next ARM
 ========================================= ===============================================================
 
 Verification

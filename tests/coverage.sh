@@ -52,8 +52,12 @@ summary() {
 }
 echo "coverage per RTL file, instances merged (line: Verilator's block points; branch: if/else/case/?:"
 echo "arms; source lines: lines inside those blocks, from the lcov data):"
-for f in $(sed -n 's/^\(rtl\/[a-z_0-9]*\.sv\)$/\1/p' rtl/rtl.f); do
-  grep -a "^#\|"$'\x01f\x02'"$f"$'\x01' "$cov/rtl.dat" > "$cov/file.dat"
+# The RTL files of a block's file list (nested -f lists followed), without the SRAM model.
+rtl_files() { local line; while read -r line; do case $line in
+  -f\ *) rtl_files "${line#-f }" ;; rtl/model/*) ;; rtl/*.sv) echo "$line" ;; esac; done < "$1"; }
+only_files() { grep -a "^#$(printf '\\|\x01f\x02%s\x01' "$@")" "$cov/rtl.dat"; }
+for f in $(for list in ${COV_FILELISTS:-rtl/sim.f}; do rtl_files "$list"; done | awk '!seen[$0]++'); do
+  only_files "$f" > "$cov/file.dat"
   lines=$(awk -F '[:,]' -v f="$f" '/^SF:/ { on = ($2 == f) } on && /^DA:/ { n++; h += ($3 > 0) }
     END { if (n) print "  source lines " h "/" n }' "$cov/rtl.info")
   if grep -aq '^C' "$cov/file.dat"; then printf '%-26s%s%s\n' "$f" "$(summary "$cov/file.dat")" "$lines"
@@ -78,10 +82,15 @@ echo "cover points: $(grep -c . <<< "$covers") defined, $(grep -c "' 0$" <<< "$c
 status=0
 if [ -z "$covers" ]; then echo "coverage: no cover point exists (no SVA cover, no covergroup)"; status=1; fi
 if grep -q "' 0$" <<< "$covers"; then echo "coverage: a cover point was never hit"; status=1; fi
-verilator_coverage --report summary "$cov/rtl.dat" | awk -F ':' -v min=$min '$1 ~ /^ *(line|branch) *$/ {
-  gsub(/ /, "", $1); pct = $2 + 0
-  if (pct < min) { print "coverage: " $1 " " pct "% is below " min "%"; bad = 1 }
-  } END { exit bad }' || status=1
+# Each block on its own must reach the minimum (a block's total is over its own file list).
+for list in ${COV_FILELISTS:-rtl/sim.f}; do
+  only_files $(rtl_files "$list") > "$cov/block.dat"
+  printf '%-26s%s\n' "block $list" "$(summary "$cov/block.dat")"
+  verilator_coverage --report summary "$cov/block.dat" | awk -F ':' -v min=$min -v b="$list" '
+    $1 ~ /^ *(line|branch) *$/ { gsub(/ /, "", $1); pct = $2 + 0; seen++
+      if (pct < min) { print "coverage: " b " " $1 " " pct "% is below " min "%"; bad = 1 } }
+    END { if (seen < 2) { print "coverage: no line or branch figure for " b; bad = 1 }; exit bad }' || status=1
+done
 [ "${waivers_ok:-0}" -eq 0 ] || status=1
 [ "$tests_ok" -eq 0 ] || { echo "coverage: a test failed"; status=1; }
 [ "$status" -eq 0 ] && echo "coverage: line and branch at or above $min%, every cover point hit"
