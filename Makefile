@@ -22,7 +22,7 @@ TOP_meter    := kestrel_meter
 FILES_meter  := rtl/meter/files.f
 waivers_of    = $(or $(WAIVE_$(1)),$(wildcard rtl/$(1)/lint_waivers.vlt))
 
-.PHONY: all lint elab test benches formal clean format pnr
+.PHONY: all lint elab test benches formal clean format pnr pnr_report
 all: lint elab test
 
 lint:
@@ -92,6 +92,13 @@ pnr:
 	mkdir -p $(BUILD)/pnr
 	cd $(BUILD)/pnr && KM_ROOT=$(CURDIR) $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/$(SYN_DIR)/config.mk \
 	  WORK_HOME=$(abspath $(BUILD))/pnr NUM_CORES=$(JOBS) $(FLOW_TARGET)
+
+# The sign-off figures of the last make pnr run (syn/flow_report.tcl): per corner setup/hold WNS and TNS, router
+# DRC count, unrouted nets, cells and area. Fails on a missing result or report.
+pnr_report:
+	cd $(BUILD)/pnr && KM_ROOT=$(CURDIR) $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/$(SYN_DIR)/config.mk WORK_HOME=$(abspath $(BUILD))/pnr run \
+	  RUN_SCRIPT=$(CURDIR)/syn/flow_report.tcl RUN_LOG_NAME_STEM=flow_report
 
 # Gate-level release checks on the routed netlist (after make pnr; outside the per-landing CI).
 # gatesim_top: the top-level bench tb/top on the netlist under Verilator, one test. The platform's UDP flop

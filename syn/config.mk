@@ -16,3 +16,6 @@ export ADDITIONAL_LIBS     = $(PLATFORM_DIR)/lib/NLDM/fakeram_256x128.lib
 export MACRO_PLACE_HALO    = 2 2
 export CORE_UTILIZATION    = 40
 export PLACE_DENSITY       = 0.55
+# Hold repair after global routing aimed at the SRAM macro's inputs (reason in the script).
+export PRE_GLOBAL_ROUTE_TCL  = $(KM_ROOT)/syn/ram_hold_margin.tcl
+export POST_GLOBAL_ROUTE_TCL = $(KM_ROOT)/syn/ram_hold_margin.tcl

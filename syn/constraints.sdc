@@ -14,10 +14,3 @@ set_output_delay $io_delay -clock core_clk [get_ports {o_axil_* o_axis_* o_irq o
 set async_inputs [get_ports {i_a_bus_clk i_a_pins* i_b_bus_clk i_b_pins* i_trig_in}]
 set_input_delay 0 -clock core_clk $async_inputs
 set_false_path -from $async_inputs
-
-# Hold margin aimed at the SRAM macro: its inputs have a 50 ps library hold time, and detailed routing after the
-# last hold repair (done on global-route parasitics) cost up to 15 ps there. A larger hold uncertainty on the
-# macro's clock pin alone (80 ps in place of the clock's 50 ps) makes every repair step buffer those inputs with
-# margin, without a global hold margin that would buffer every flop-to-flop path. It only tightens the check.
-set ram_macros [get_cells -hierarchical -filter "ref_name == fakeram_256x128"]
-set_clock_uncertainty -hold 80 [get_pins -of_objects $ram_macros -filter "name == clk"]
