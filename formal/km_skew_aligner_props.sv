@@ -98,8 +98,9 @@ module km_skew_aligner_props
   );
 
   // ------------------------------------------------------------------------------------------------
-  // Environment: reset in step 0; start pattern static while armed; within a run each side delivers at most
-  // one bus cycle every 2 x FILTER_LEN core cycles (the specification's rate argument for the FIFO bound).
+  // Environment: reset in step 0; armed only from the cycle after a run start; start pattern static while
+  // armed; within a run each side delivers at most one bus cycle every 2 x FILTER_LEN core cycles (the
+  // specification's rate argument for the FIFO bound).
   // ------------------------------------------------------------------------------------------------
   logic             init_r = 1'b1;  // formal only: marks step 0, the reset cycle
   logic [WIDTH-1:0] start_mask_prev_r;
@@ -152,6 +153,12 @@ module km_skew_aligner_props
   logic                      lost_r;
   logic                      lost_prev_r;
   logic                      run_start_prev_r;
+  logic                      armed_prev_r;
+  logic                      started_a_prev_r;
+  logic                      started_b_prev_r;
+  logic signed [ SKEW_W-1:0] skew_prev_r;
+  logic signed [ SKEW_W-1:0] skew_min_prev_r;
+  logic signed [ SKEW_W-1:0] skew_max_prev_r;
   logic        [COUNT_W-1:0] out_count_a_r;
   logic        [COUNT_W-1:0] out_count_b_r;
   logic        [  OCC_W-1:0] occ_a_prev_r;
@@ -176,6 +183,12 @@ module km_skew_aligner_props
       lost_r           <= 1'b0;
       lost_prev_r      <= 1'b0;
       run_start_prev_r <= 1'b0;
+      armed_prev_r     <= 1'b0;
+      started_a_prev_r <= 1'b0;
+      started_b_prev_r <= 1'b0;
+      skew_prev_r      <= '0;
+      skew_min_prev_r  <= '0;
+      skew_max_prev_r  <= '0;
       occ_a_prev_r     <= '0;
       occ_b_prev_r     <= '0;
       out_count_a_r    <= '0;
@@ -183,6 +196,12 @@ module km_skew_aligner_props
     end else begin
       lost_prev_r      <= o_lost;
       run_start_prev_r <= i_run_start;
+      armed_prev_r     <= i_armed;
+      started_a_prev_r <= o_started_a;
+      started_b_prev_r <= o_started_b;
+      skew_prev_r      <= o_skew_now;
+      skew_min_prev_r  <= o_skew_min;
+      skew_max_prev_r  <= o_skew_max;
       occ_a_prev_r     <= u_dut.occ_a_r;
       occ_b_prev_r     <= u_dut.occ_b_r;
       if (i_run_start) begin
@@ -202,6 +221,14 @@ module km_skew_aligner_props
         if (o_b_valid) out_count_b_r <= out_count_b_r + INDEX_ONE;
       end
     end
+  end
+
+  // The monitor is armed only from the cycle after a run start on, so a run that has ended stays ended until
+  // the next one (the state after reset is that of a run start, so a run may also begin right after reset).
+  logic reset_prev_r;
+  always_ff @(posedge i_clk) reset_prev_r <= !i_rst_n;
+  always_comb begin
+    if (!init_r && i_armed) assume (armed_prev_r || run_start_prev_r || reset_prev_r);
   end
 
   // Data: each side's cycle number i_magic_index (any value) is remembered at its push and must leave with
@@ -273,12 +300,23 @@ module km_skew_aligner_props
       p_single_side_after_loss : assert (!(lost_prev_r && o_a_valid && o_b_valid));
       // pops: a pair whenever both sides wait while aligned; after the loss A first, else B
       p_pair_when_both_wait :
-      assert (!(!lost_prev_r && !run_start_prev_r && (occ_a_prev_r != '0) && (occ_b_prev_r != '0)) || o_pair);
+      assert (!(armed_prev_r && !lost_prev_r && !run_start_prev_r && (occ_a_prev_r != '0)
+                && (occ_b_prev_r != '0)) || o_pair);
       p_drain_a_first :
-      assert (!(lost_prev_r && !run_start_prev_r && (occ_a_prev_r != '0)) || (o_a_valid && !o_b_valid));
+      assert (!(armed_prev_r && lost_prev_r && !run_start_prev_r && (occ_a_prev_r != '0))
+              || (o_a_valid && !o_b_valid));
       p_drain_b_when_a_empty :
-      assert (!(lost_prev_r && !run_start_prev_r && (occ_a_prev_r == '0) && (occ_b_prev_r != '0))
+      assert (!(armed_prev_r && lost_prev_r && !run_start_prev_r && (occ_a_prev_r == '0) && (occ_b_prev_r != '0))
               || (o_b_valid && !o_a_valid));
+      // run end: nothing pushed or popped while not armed, so nothing leaves after an unarmed cycle, and
+      // STARTED, ALIGN_LOST and the skew figures hold
+      p_no_push_unarmed : assert (i_armed || (!u_dut.push_a && !u_dut.push_b));
+      p_no_output_after_unarmed : assert (armed_prev_r || !o_valid);
+      p_results_hold_unarmed :
+      assert (armed_prev_r || run_start_prev_r
+              || ((o_started_a == started_a_prev_r) && (o_started_b == started_b_prev_r) && (o_lost == lost_prev_r)
+                  && (o_skew_now == skew_prev_r) && (o_skew_min == skew_min_prev_r)
+                  && (o_skew_max == skew_max_prev_r) && !o_lost_event));
       // lost stays set until the next run start; the event marks its first cycle
       p_lost_sticky : assert (!(lost_prev_r && !run_start_prev_r) || o_lost);
       p_lost_event_first : assert (o_lost_event == (o_lost && !lost_prev_r));
@@ -357,6 +395,8 @@ module km_skew_aligner_props
       c_watched_pair : cover (o_pair && (o_index == i_magic_index) && (i_magic_index == COUNT_W'(MAX_SKEW)));
 `endif
       c_drained : cover (lost_prev_r && o_b_valid && (u_dut.occ_a_r == '0) && (u_dut.occ_b_r == '0));
+      // a run that ends with entries still waiting, which are then discarded
+      c_run_end_with_entries : cover (armed_prev_r && !i_armed && !i_run_start && (u_dut.occ_a_r != '0));
     end
   end
 

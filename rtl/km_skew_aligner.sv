@@ -220,13 +220,15 @@ module km_skew_aligner
   end
 
   // ------------------------------------------------------------------------------------------------
-  // Pops: aligned -> a pair when both heads are present; lost -> A first, else B.
+  // Pops: aligned -> a pair when both heads are present; lost -> A first, else B. Only while armed: at the
+  // run end the entries still waiting are discarded (they never leave, and the next arm cycle empties the
+  // FIFOs), so the results are final from the first idle cycle.
   // ------------------------------------------------------------------------------------------------
   assign nonempty_a = occ_a_r != OCC_EMPTY;
   assign nonempty_b = occ_b_r != OCC_EMPTY;
-  assign pop_pair   = !lost_r && nonempty_a && nonempty_b;
-  assign pop_a      = pop_pair || (lost_r && nonempty_a);
-  assign pop_b      = pop_pair || (lost_r && !nonempty_a && nonempty_b);
+  assign pop_pair   = i_armed && !lost_r && nonempty_a && nonempty_b;
+  assign pop_a      = pop_pair || (i_armed && lost_r && nonempty_a);
+  assign pop_b      = pop_pair || (i_armed && lost_r && !nonempty_a && nonempty_b);
 
   // A storage write only happens with room. While aligned a full FIFO always pops in the same cycle (the
   // other side then holds an entry), so a refused push can only follow a loss with an over-rate input; the
@@ -489,13 +491,33 @@ module km_skew_aligner
   // pops: a pair whenever both sides wait while aligned; after the loss A first, else B
   a_pair_when_both_wait :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !i_run_start && !lost_r && nonempty_a && nonempty_b |=> o_pair);
+    i_armed && !i_run_start && !lost_r && nonempty_a && nonempty_b |=> o_pair);
   a_drain_a_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !i_run_start && lost_r && nonempty_a |=> o_a_valid && !o_b_valid);
+    i_armed && !i_run_start && lost_r && nonempty_a |=> o_a_valid && !o_b_valid);
   a_drain_b_when_a_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !i_run_start && lost_r && !nonempty_a && nonempty_b |=> o_b_valid && !o_a_valid);
+    i_armed && !i_run_start && lost_r && !nonempty_a && nonempty_b |=> o_b_valid && !o_a_valid);
+  // Run end: from the first idle cycle nothing is pushed or popped, nothing leaves after the entry popped in
+  // the last armed cycle, and STARTED, ALIGN_LOST and the skew figures hold until the next arm cycle.
+  a_no_pop_unarmed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_armed |-> (!pop_a && !pop_b));
+  a_no_output_after_unarmed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_armed |=> !o_valid);
+  a_results_hold_unarmed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_armed && !i_run_start |=> $stable(
+      started_a_r
+  ) && $stable(
+      started_b_r
+  ) && $stable(
+      lost_r
+  ) && $stable(
+      skew_r
+  ) && $stable(
+      skew_min_r
+  ) && $stable(
+      skew_max_r
+  ) && !lost_event_r);
   // entries that leave after the loss are single-side and marked as lost entries
   a_lost_entry_marked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
