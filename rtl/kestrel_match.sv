@@ -296,6 +296,7 @@ module kestrel_match
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_run_start     (run_start),
+      .i_armed         (armed),
       .i_clear_counters(cmd_clear_counters),
       .i_dc_mask       (cfg.dc_mask[WIDTH-1:0]),
       .i_cond_qmask    (cfg.cond_qmask),

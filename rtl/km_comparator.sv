@@ -1,6 +1,7 @@
 // kestrel-match comparator: compares each aligned pair under the static and conditional don't-care masks,
 // builds the 128-bit capture record, latches the first divergence and counts pairs and mismatches.
 // Two stages: mask and difference, then reduction and record; aligner entry in cycle t -> record in t+2.
+// Only while armed: at the run end both stages are discarded, so counts and the latch are final.
 module km_comparator
   import km_pkg::*;
 #(
@@ -9,6 +10,7 @@ module km_comparator
     input  logic                                i_clk,
     input  logic                                i_rst_n,
     input  logic                                i_run_start,
+    input  logic                                i_armed,
     input  logic                                i_clear_counters,
     input  logic [       WIDTH-1:0]             i_dc_mask,
     input  logic [    NUM_COND-1:0][DATA_W-1:0] i_cond_qmask,
@@ -65,6 +67,7 @@ module km_comparator
   logic                    rec_mismatch_r;
   logic                    rec_align_lost_r;
   logic [    RECORD_W-1:0] record_r;
+  logic [      DATA_W-1:0] rec_care_diff_r;
   // first divergence of the run
   logic                    div_latched_r;
   logic [     COUNT_W-1:0] div_index_r;
@@ -84,6 +87,7 @@ module km_comparator
   logic                    rec_mismatch_nxt;
   logic                    rec_align_lost_nxt;
   logic [    RECORD_W-1:0] record_nxt;
+  logic [      DATA_W-1:0] rec_care_diff_nxt;
   logic                    div_latched_nxt;
   logic [     COUNT_W-1:0] div_index_nxt;
   logic [      DATA_W-1:0] div_a_nxt;
@@ -98,6 +102,7 @@ module km_comparator
   logic                    differs;
   logic                    mismatch;
   logic                    masked_diff;
+  logic                    rec_out;
   logic                    div_write;
   logic [      DATA_W-1:0] a_ext;
   logic [      DATA_W-1:0] b_ext;
@@ -113,11 +118,14 @@ module km_comparator
       if (cond_match[cond]) dont_care_nxt = dont_care_nxt | i_cond_dcmask[cond][WIDTH-1:0];
     end
     diff_nxt     = i_a_data ^ i_b_data;
-    s1_valid_nxt = i_valid && !i_run_start;
+    // an entry is taken only in armed cycles other than the arm cycle
+    s1_valid_nxt = i_valid && i_armed && !i_run_start;
   end
 
   // ------------------------------------------------------------------------------------------------
-  // Stage 2: mismatch, record, first-divergence latch
+  // Stage 2: mismatch and record. The record leaves only in an armed cycle: a record still in this stage
+  // in the first idle cycle is discarded, so everything that follows a record (counts, first-divergence
+  // latch, DIVERGED) is taken from the record that leaves, in the cycle after it leaves.
   // ------------------------------------------------------------------------------------------------
   assign s1_is_pair  = s1_valid_r && s1_pair_r;
   assign care_diff   = s1_diff_r & ~s1_dont_care_r;
@@ -125,7 +133,8 @@ module km_comparator
   // single-side entries never mismatch
   assign mismatch    = s1_is_pair && (care_diff != '0);
   assign masked_diff = s1_is_pair && differs && !mismatch;
-  assign div_write   = mismatch && !div_latched_r && !i_run_start;
+  assign rec_out     = rec_valid_r && i_armed;
+  assign div_write   = rec_out && rec_mismatch_r && !div_latched_r && !i_run_start;
 
   always_comb begin
     a_ext = '0;
@@ -137,7 +146,7 @@ module km_comparator
 
     // TRIGGER stays 0 here (the capture sets it); reserved bits are 0
     record_nxt = '0;
-    if (s1_valid_r) begin
+    if (s1_valid_r && i_armed) begin
       record_nxt[REC_A_LSB+:DATA_W]                         = a_ext;
       record_nxt[REC_B_LSB+:DATA_W]                         = b_ext;
       record_nxt[REC_STAMP_LSB+:COUNT_W]                    = s1_index_r;
@@ -151,24 +160,28 @@ module km_comparator
       record_nxt[REC_FLAGS_LSB+FLAG_SKEW_LSB+:SKEW_FIELD_W] = s1_skew_r;
       record_nxt[REC_FLAGS_LSB+FLAG_DELTA_LSB+:DELTA_W]     = s1_delta_r;
     end
-    rec_valid_nxt      = s1_valid_r;
-    rec_pair_nxt       = s1_is_pair;
-    rec_mismatch_nxt   = mismatch;
-    rec_align_lost_nxt = s1_valid_r && s1_lost_entry_r;
+    // stage 1 advances only while armed: at the run end its entry is discarded
+    rec_valid_nxt      = s1_valid_r && i_armed;
+    rec_pair_nxt       = s1_is_pair && i_armed;
+    rec_mismatch_nxt   = mismatch && i_armed;
+    rec_align_lost_nxt = s1_valid_r && s1_lost_entry_r && i_armed;
+    rec_care_diff_nxt  = care_diff_ext;
 
-    // first divergence, once per run
+    // first divergence, once per run, from the record that leaves
     div_latched_nxt    = div_latched_r || div_write;
-    div_index_nxt      = div_write ? s1_index_r : div_index_r;
-    div_a_nxt          = div_write ? a_ext : div_a_r;
-    div_b_nxt          = div_write ? b_ext : div_b_r;
-    div_diff_nxt       = div_write ? care_diff_ext : div_diff_r;
+    div_index_nxt      = div_write ? record_r[REC_STAMP_LSB+:COUNT_W] : div_index_r;
+    div_a_nxt          = div_write ? record_r[REC_A_LSB+:DATA_W] : div_a_r;
+    div_b_nxt          = div_write ? record_r[REC_B_LSB+:DATA_W] : div_b_r;
+    div_diff_nxt       = div_write ? rec_care_diff_r : div_diff_r;
 
-    // Counts follow the presented record by one cycle: in the cycle a record is presented they still count
+    // Counts follow the record that leaves by one cycle: in the cycle a record is presented they still count
     // only the records before it, which is what the trigger index is taken from.
     pair_count_nxt     = pair_count_r;
-    if (rec_valid_r && rec_pair_r && (pair_count_r != COUNT_MAX)) pair_count_nxt = pair_count_r + COUNT_ONE;
+    if (rec_out && rec_pair_r && (pair_count_r != COUNT_MAX)) pair_count_nxt = pair_count_r + COUNT_ONE;
     mismatch_count_nxt = mismatch_count_r;
-    if (rec_mismatch_r && (mismatch_count_r != COUNT_MAX)) mismatch_count_nxt = mismatch_count_r + COUNT_ONE;
+    if (rec_out && rec_mismatch_r && (mismatch_count_r != COUNT_MAX)) begin
+      mismatch_count_nxt = mismatch_count_r + COUNT_ONE;
+    end
     if (i_clear_counters) begin
       pair_count_nxt     = '0;
       mismatch_count_nxt = '0;
@@ -225,7 +238,8 @@ module km_comparator
     end
   end
 
-  // Stage-1 payload is qualified by s1_valid_r, so it needs no reset.
+  // Stage-1 payload is qualified by s1_valid_r and the record's differing bits by rec_valid_r, so they need
+  // no reset.
   always_ff @(posedge i_clk) begin
     s1_pair_r       <= i_pair;
     s1_a_valid_r    <= i_a_valid;
@@ -240,12 +254,14 @@ module km_comparator
     s1_lost_entry_r <= i_lost_entry;
     s1_diff_r       <= diff_nxt;
     s1_dont_care_r  <= dont_care_nxt;
+    rec_care_diff_r <= rec_care_diff_nxt;
   end
 
-  assign o_rec_valid      = rec_valid_r;
+  // The record is held back in the first idle cycle; its payload need not be cleared, only its qualifiers.
+  assign o_rec_valid      = rec_out;
   assign o_record         = record_r;
-  assign o_mismatch       = rec_mismatch_r;
-  assign o_align_lost     = rec_align_lost_r;
+  assign o_mismatch       = rec_out && rec_mismatch_r;
+  assign o_align_lost     = rec_out && rec_align_lost_r;
   assign o_div_index      = div_index_r;
   assign o_div_a          = div_a_r;
   assign o_div_b          = div_b_r;
@@ -285,7 +301,7 @@ module km_comparator
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(sva_rec_mismatch_flag && sva_rec_masked_flag));
   a_masked_only_pair :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    sva_rec_masked_flag |-> (o_rec_valid && rec_pair_r));
+    sva_rec_masked_flag |-> (rec_valid_r && rec_pair_r));
   a_lost_not_mismatch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_align_lost |-> (o_rec_valid && !o_mismatch));
   a_lost_flag :
@@ -294,7 +310,7 @@ module km_comparator
   a_trigger_flag_clear :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !sva_rec_trigger_flag);
   a_empty_record_zero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_rec_valid |-> (o_record == '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !rec_valid_r |-> (record_r == '0));
   // the first-divergence latch is written once per run and then holds
   a_div_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) div_write |-> !div_latched_r);
@@ -314,6 +330,35 @@ module km_comparator
     !div_latched_r |-> ((div_index_r == '0) && (div_a_r == '0) && (div_b_r == '0) && (div_diff_r == '0)));
   a_div_diff_nonzero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) div_latched_r |-> (div_diff_r != '0));
+  // Run end: nothing leaves while not armed, both stages are empty after an unarmed cycle, and the counts
+  // and the first-divergence latch hold until the next arm cycle (CLEAR_COUNTERS still clears the counts).
+  a_no_record_unarmed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_armed |-> !o_rec_valid && !o_mismatch);
+  a_stages_empty_after_unarmed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_armed |=> !s1_valid_r && !rec_valid_r);
+  a_results_hold_unarmed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !i_armed && !i_run_start && !i_clear_counters |=> $stable(
+      pair_count_r
+  ) && $stable(
+      mismatch_count_r
+  ) && $stable(
+      div_latched_r
+  ) && $stable(
+      div_index_r
+  ) && $stable(
+      div_a_r
+  ) && $stable(
+      div_b_r
+  ) && $stable(
+      div_diff_r
+  ));
+  // the first divergence is latched from the record that leaves, in the cycle after
+  a_div_from_leaving_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    div_write |=> div_latched_r && (div_index_r == $past(
+      record_r[REC_STAMP_LSB+:COUNT_W]
+  )));
   // counts never pass their pairs: at most one mismatch per pair record, both saturating upward
   a_pair_count_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
