@@ -50,7 +50,6 @@ module km_edge_qualifier
   logic                       edge_now;
   logic                       count_below_min;
   logic                       count_below_max;
-  logic                       count_above_max;
   logic                       accept;
   logic                       violation;
   logic                       timeout;
@@ -69,7 +68,6 @@ module km_edge_qualifier
   assign edge_now        = (i_level != level_prev_r) && (i_level == !i_falling);
   assign count_below_min = count_r < i_min_period;
   assign count_below_max = count_r < i_max_period;
-  assign count_above_max = count_r > i_max_period;
   // Saturating at MAX keeps the counter in range even when MIN > MAX makes an edge at MAX a violation.
   assign count_step      = count_below_max ? count_r + COUNT_START : count_r;
 
@@ -98,14 +96,13 @@ module km_edge_qualifier
           end
         end
         QUAL_LOCKED: begin
+          // No edge is ever late here: the count stops at MAX, where a timeout leaves LOCKED, and MAX is
+          // static while armed (a_count_in_range, proven as helper h_count_range).
           if (edge_now && count_below_min) begin
             violation = 1'b1;
             count_nxt = count_step;
-          end else if (edge_now && !count_above_max) begin
-            accept    = 1'b1;
-            count_nxt = COUNT_START;
           end else if (edge_now) begin
-            // Not reachable while MAX is static: a late edge only sets the reference.
+            accept    = 1'b1;
             count_nxt = COUNT_START;
           end else if (count_below_max) begin
             count_nxt = count_step;
@@ -267,8 +264,8 @@ module km_edge_qualifier
   // The converse of a_accept_in_range and a_viol_is_short_edge.
   a_accept_complete :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_armed && !i_run_start && (state_r == QUAL_LOCKED) && edge_now && !count_below_min && !count_above_max
-    |-> o_accept);
+    i_armed && !i_run_start && (state_r == QUAL_LOCKED) && edge_now && !count_below_min
+    && (count_r <= i_max_period) |-> o_accept);
   a_viol_complete :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_armed && !i_run_start && (state_r == QUAL_LOCKED) && edge_now && count_below_min |-> o_viol);
