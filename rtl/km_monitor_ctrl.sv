@@ -85,8 +85,9 @@ module km_monitor_ctrl
 
   assign causes_enabled = causes & i_trig_enable;
   assign trigger_now    = (state_r == MON_ARMED) && !i_cmd_disarm && (causes_enabled != '0);
-  // A capture's end only counts while a trigger has been taken in this run.
-  assign capture_done   = i_cap_done && (trigger_r || trigger_now);
+  // A capture's end only counts after a trigger of this run; its registered done pulse comes at the
+  // earliest in the cycle after the trigger cycle, when the state is TRIGGERED.
+  assign capture_done   = i_cap_done && trigger_r;
 
   // Only the first ALIGN_LOST record of a run is a trigger cause; every later record carries the flag too.
   always_comb begin
@@ -111,8 +112,8 @@ module km_monitor_ctrl
         if (i_cmd_disarm) begin
           state_nxt = MON_IDLE;
         end else if (trigger_now) begin
-          // Kept for a done pulse in the trigger cycle itself; the capture ring reports its end later.
-          state_nxt = capture_done ? MON_IDLE : MON_TRIGGERED;
+          // The capture reports its end at the earliest in the cycle after the trigger (a_no_done_armed).
+          state_nxt = MON_TRIGGERED;
         end
       end
       MON_TRIGGERED: begin
@@ -144,10 +145,12 @@ module km_monitor_ctrl
   // ------------------------------------------------------------------------------------------------
   // Sticky events: a set wins over a clear in the same cycle; ARM clears them all
   // ------------------------------------------------------------------------------------------------
+  // The datapath events are final at the run end: in IDLE neither is set, which drops the ALIGN_LOST pulse
+  // of a losing push in the last armed cycle (it arrives in the first IDLE cycle).
   always_comb begin
     event_set                  = '0;
-    event_set[EV_DIVERGED]     = rec_mismatch;
-    event_set[EV_ALIGN_LOST]   = i_lost_event;
+    event_set[EV_DIVERGED]     = rec_mismatch && (state_r != MON_IDLE);
+    event_set[EV_ALIGN_LOST]   = i_lost_event && (state_r != MON_IDLE);
     event_set[EV_TIMEOUT_A]    = i_timeout_a;
     event_set[EV_TIMEOUT_B]    = i_timeout_b;
     event_set[EV_VIOL_A]       = i_viol_a;
@@ -251,6 +254,14 @@ module km_monitor_ctrl
   ));
   a_triggered_event :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) trigger_now |=> events_r[EV_TRIGGERED]);
+  // The capture's done pulse never comes before the state is TRIGGERED, so a trigger and the end of its
+  // capture are never in one cycle.
+  a_no_done_armed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (state_r == MON_ARMED) |-> !i_cap_done);
+  // Run end: no datapath event is set from the first IDLE cycle on.
+  a_no_datapath_event_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == MON_IDLE) |-> !event_set[EV_DIVERGED] && !event_set[EV_ALIGN_LOST]);
   a_stamp_runs :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 1'b1 |=> (stamp_r == $past(
       stamp_r
