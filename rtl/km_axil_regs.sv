@@ -303,6 +303,9 @@ module km_axil_regs
   logic                   cmd_sw_trigger_bit;
   logic                   cmd_clear_counters_bit;
   logic                   monitor_armed;
+  logic                   periods_ordered;
+  logic                   arm_blocked;
+  logic                   arm_refused;
   logic                   wr_ok;
   logic                   wr_commit;
 
@@ -337,6 +340,12 @@ module km_axil_regs
   assign cmd_sw_trigger_bit     = wr_data[CMD_SW_TRIGGER] && wr_strb[CMD_BYTE];
   assign cmd_clear_counters_bit = wr_data[CMD_CLEAR_COUNTERS] && wr_strb[CMD_BYTE];
 
+  // ARM is refused while a run or its readout is in progress, and while MIN_PERIOD is above MAX_PERIOD:
+  // each is legal alone, but together no edge could be accepted.
+  assign periods_ordered        = cfg_r.min_period <= cfg_r.max_period;
+  assign arm_blocked            = monitor_armed || i_results.readout_busy || !periods_ordered;
+  assign arm_refused            = cmd_arm_bit && arm_blocked;
+
   always_comb begin
     wr_ok = 1'b0;
     if (!wr_in_window) begin
@@ -350,8 +359,8 @@ module km_axil_regs
         wr_ok = !monitor_armed && wr_pre_trig_legal;
       end
     end else if (wr_word == word_index(REG_CMD)) begin
-      // ARM is refused while a run or its readout is in progress; the whole command word goes with it.
-      wr_ok = !(cmd_arm_bit && cmd_disarm_bit) && !(cmd_arm_bit && (monitor_armed || i_results.readout_busy));
+      // A refused ARM takes the whole command word with it.
+      wr_ok = !(cmd_arm_bit && cmd_disarm_bit) && !arm_refused;
     end else if ((wr_word == word_index(REG_EVENTS)) || (wr_word == word_index(REG_IRQ_ENABLE))) begin
       wr_ok = 1'b1;
     end
@@ -590,6 +599,16 @@ module km_axil_regs
   // Commands reach the monitor only in a legal combination.
   a_arm_not_disarm :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_cmd_arm && o_cmd_disarm));
+  // A refused ARM (busy, or MIN_PERIOD above MAX_PERIOD) answers SLVERR and issues no command at all.
+  logic sva_cmd_write;
+  assign sva_cmd_write = wr_fire && wr_in_window && (wr_word == word_index(REG_CMD));
+  a_arm_refused :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    sva_cmd_write && arm_refused |=> o_axil_bvalid && (o_axil_bresp == RESP_SLVERR) && !o_cmd_arm
+                                     && !o_cmd_disarm && !o_cmd_sw_trigger && !o_cmd_clear_counters);
+  a_arm_periods_ordered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_cmd_arm |-> (o_cfg.min_period <= o_cfg.max_period) && !monitor_armed);
   // Configuration never moves under a running monitor.
   a_cfg_static_armed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) monitor_armed |=> $stable(o_cfg));
