@@ -214,7 +214,8 @@ pair does not mismatch. Single-side entries never mismatch.
 Two pipeline stages: an entry presented by the aligner in cycle *t* leaves as a record in cycle *t+2* with its
 mismatch flag. The comparator latches, once per run, the first mismatching pair: index, A, B and the differing
 bits ``(A ^ B) & ~dont_care`` (registers read 0 until then). It counts pair records and mismatching pairs (32
-bits, saturating, cleared in the arm cycle and by CLEAR_COUNTERS).
+bits, saturating, cleared in the arm cycle and by CLEAR_COUNTERS). Counts and the first-divergence registers
+follow a record in the cycle after it leaves, like the DIVERGED event.
 
 Record format
 =============
@@ -323,7 +324,23 @@ are final:
 
 A record that leaves the comparator in the last armed cycle is still counted, and its events are set in the first
 IDLE cycle as usual; from the cycle after that no result register, counter or event of the datapath changes. The
-readout still finishes the records that were written.
+readout still finishes the records that were written. Software commands still act in IDLE (CLEAR_COUNTERS clears
+the counts, an EVENTS write clears events).
+
+In IDLE the monitor control sets neither DIVERGED nor ALIGN_LOST: the aligner's ``lost_event`` pulse of a
+losing push in the last armed cycle comes in the first IDLE cycle and sets no event (STATUS.ALIGN_LOST is set
+from that cycle and holds).
+
+::
+
+  cycle                  L (last armed)       L+1 (first IDLE)              L+2 and later
+  aligner                may push and pop     no push, no pop; the entry    nothing; FIFO entries
+                                              popped in L is presented      discarded
+  comparator             a record leaves      no record leaves; both        nothing
+                                              stages discarded
+  counts, DIV_*, EVENTS  -                    updated from L's record       hold
+  STATUS.ALIGN_LOST      losing push          set                           holds
+  ALIGN_LOST event       -                    the loss's pulse is dropped   not set
 
 Trigger causes (TRIG_ENABLE bits; reset value 0x13):
 
