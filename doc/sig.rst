@@ -95,7 +95,8 @@ filtered signal are at least 2 x FILTER_LEN cycles apart.
 Edge select
 -----------
 
-A register holds each filtered level of the previous cycle. A *filtered edge* of input *x* in cycle *t* is
+A register holds each filtered level of the previous cycle (reset to 0, like the filter, so a probe that is
+high through reset gives a rising edge when its filtered level first rises). A *filtered edge* of input *x* in cycle *t* is
 ``F(x,t) != F(x,t-1)`` and ``F(x,t)`` equal to the active level (1 for rising; 0 when the input's FALLING bit in
 INPUT_CFG is set). Clock, START and STOP have their own FALLING bits. With INPUT_CFG.STOP_FROM_START set, the STOP
 edge is taken from the filtered START input (with STOP's own polarity) and ``i_sa_stop`` is not used; this is how
@@ -121,8 +122,8 @@ the word shifted for a clock edge whose filtered edge is in cycle *e* is ``F(dat
 
 So in the cycle where ``o_clk_edge`` is high for a filtered edge in cycle *e*, ``o_sample_data`` is
 ``F(data, e+d)``. A positive offset costs D cycles of latency on every control path (see `Latency`_). Both lines
-always run (reset to 0); D and N are the current register value. SAMPLE_OFFSET is configuration and cannot change
-while running.
+always run (reset to 0). The control line's output tap is selected by D of cycle *t*; the data word is a register
+loaded from the tap N of cycle *t-1*. SAMPLE_OFFSET is configuration and cannot change while running.
 
 ::
 
