@@ -541,6 +541,19 @@ reset during operation                    every register returns to its reset va
 Verification
 ============
 
+Test-plan cover points (SVA ``cover`` at the end of the unit; ``make coverage`` fails if one is never hit):
+
+============ =====================================================================================================
+unit         cover points
+============ =====================================================================================================
+front end    a clock edge at SAMPLE_OFFSET +7; a clock edge at SAMPLE_OFFSET -8
+gate         a close and reopen in one cycle; a timeout; a STOP exactly at MAX_GATE; a fast edge; a clock edge
+             taken in the opening cycle
+LFSR bank    clear and shift in one cycle
+results      MISMATCH, UNSTABLE and NO_CLOCK event pulses
+top          ``o_irq`` high the cycle after a close
+============ =====================================================================================================
+
 Unit benches for the front end, the gate and the LFSR bank, each against its own model, and a top-level bench
 with a board model (data nodes, a ringing clock, glitches of up to FILTER_LEN-1 samples on every input, START
 and STOP from its own counter, a faulty-board variant), an AXI4-Lite master and a reference model written from
