@@ -37,6 +37,14 @@ package meter_pkg;
   localparam int unsigned DIV_LATENCY = 199;  // grant in cycle g, result valid in cycle g+199
   localparam int unsigned CLOSE_LATENCY = 8;  // closing rise in cycle E, slot pending from cycle E+8
 
+  // Divider sequence: idle, then the three divisions in a fixed order
+  typedef enum logic [1:0] {
+    DIV_IDLE = 2'd0,
+    DIV_MEAN = 2'd1,
+    DIV_DUTY = 2'd2,
+    DIV_FREQ = 2'd3
+  } div_state_e;
+
   // ---------------------------------------------------------------------------------------------
   // Channel states (CH_STATUS 1:0)
   // ---------------------------------------------------------------------------------------------
@@ -145,6 +153,18 @@ package meter_pkg;
   localparam int unsigned FLAG_DUTY_SAT = 3;
   localparam int unsigned FLAG_FREQ_SAT = 4;
   localparam int unsigned NUM_FLAGS = 5;
+
+  function automatic logic [NUM_FLAGS-1:0] result_flags(
+      input logic sq_over, input logic oor, input logic mean_sat, input logic duty_sat, input logic freq_sat);
+    logic [NUM_FLAGS-1:0] flags;
+    flags                = '0;
+    flags[FLAG_SQ_OVER]  = sq_over;
+    flags[FLAG_OOR]      = oor;
+    flags[FLAG_MEAN_SAT] = mean_sat;
+    flags[FLAG_DUTY_SAT] = duty_sat;
+    flags[FLAG_FREQ_SAT] = freq_sat;
+    return flags;
+  endfunction
 
   // ---------------------------------------------------------------------------------------------
   // Events: bit positions in EVENTS and IRQ_ENABLE
