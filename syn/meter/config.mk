@@ -1,0 +1,15 @@
+# OpenROAD-flow-scripts settings for kestrel_meter on ASAP7 (run with make pnr BLOCK=meter from the repository root).
+export PLATFORM            = asap7
+export DESIGN_NAME         = kestrel_meter
+export DESIGN_NICKNAME     = kestrel_meter
+export SYNTH_HDL_FRONTEND  = slang
+export VERILOG_FILES       = $(shell sed -n 's|^\(rtl/.*\.sv\)$$|$(KM_ROOT)/\1|p' $(KM_ROOT)/rtl/meter/files.f)
+export SDC_FILE            = $(KM_ROOT)/syn/meter/constraints.sdc
+export SYNTH_ARGS          = -noabc
+export ADDER_MAP_FILE      =
+export CORNER              = WC
+export CORNERS             = WC BC
+export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES)
+export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES)
+export CORE_UTILIZATION    = 40
+export PLACE_DENSITY       = 0.55
