@@ -315,13 +315,24 @@ port             dir   meaning
 ``o_busy``       out   a division in progress (cycles g+1 .. g+198)
 ================ ===== ======================================================================================
 
-Helper units: ``meter_arbiter`` (``i_ready``, ``i_clear``, ``i_request[CHANNELS]``, ``o_grant[CHANNELS]``, the
-pointer updated at the edge after a grant); ``meter_div_engine`` (parameters DIVISOR_W = 48, QUO_W = 48; ``i_start``
-with ``i_init_rem``, ``i_low_bits`` (most significant bit first), ``i_steps`` = Q, ``i_divisor``, loaded at the
-edge after ``i_start``; ``i_abort``; ``o_busy``; ``o_done`` comb in the last cycle of the last step, with
-``o_quotient``, ``o_remainder``, ``o_overflow``; a new ``i_start`` is allowed in the ``o_done`` cycle);
-``meter_mul`` (parameters A_W, B_W, each 17..32; ``i_a``, ``i_b`` in cycle *c*, ``o_product`` in cycle *c+4*,
-fully pipelined).
+Helper units (each has ``i_clk`` and ``i_rst_n``):
+
+* ``meter_arbiter`` (parameter CHANNELS): ``i_clear``, ``i_ready``, ``i_request[CHANNELS]``, ``o_grant[CHANNELS]``
+  (comb, one-hot or zero, only to a requester, only with ``i_ready`` and not ``i_clear``, always when ``i_ready``,
+  not ``i_clear`` and any request); the pointer is updated at the edge after a grant and set to CHANNELS-1 by
+  ``i_clear`` and reset.
+* ``meter_div_engine`` (parameters DIVISOR_W = 48, QUO_W = 48): ``i_start`` with ``i_init_rem[DIVISOR_W]``,
+  ``i_low_bits[QUO_W]`` (most significant bit first, the top Q bits used), ``i_steps`` = Q (1..QUO_W,
+  ``$clog2(QUO_W+1)`` bits), ``i_divisor[DIVISOR_W]``, loaded at the edge after ``i_start``; ``i_abort``;
+  ``o_busy``; ``o_done`` comb in cycle start + 2 x (Q + 1), with ``o_quotient[QUO_W]`` (zero above bit Q-1),
+  ``o_remainder[DIVISOR_W]`` and ``o_overflow`` valid in that cycle; a new ``i_start`` is allowed in the
+  ``o_done`` cycle. The dividend is ``init_rem x 2^Q + (low_bits >> (QUO_W - Q))``.
+* ``meter_mul`` (parameters A_W, B_W, each 17..32): ``i_a``, ``i_b`` in cycle *c*, ``o_product[A_W+B_W]`` in cycle
+  *c+4*, fully pipelined; its datapath has no reset (``i_rst_n`` only starts the history its assertion uses).
+* ``meter_fifo`` (parameters WIDTH, DEPTH, a power of two >= 2): ``i_push`` with ``i_data`` (written at the edge if
+  not full), ``i_pop`` (the head leaves at the edge if not empty), ``o_head`` (the oldest entry, first word fall
+  through), ``o_count`` (``$clog2(DEPTH+1)`` bits), ``o_empty``, ``o_full``. A push while full or a pop while empty
+  is ignored; the writer must not do either (assertions).
 
 Measurement error
 =================
