@@ -78,10 +78,6 @@ package km_ref_pkg;
     string model_error_msg;
 
     // ---- extra outputs (beyond the agreed API)
-    // results_exact: 0 while the datapath result registers (STARTED, ALIGN_LOST, SKEW, PAIR/MISMATCH_COUNT,
-    // DIV_*) and the DIVERGED/ALIGN_LOST events may depend on whether the DUT still drains bus cycles that
-    // were in flight when the monitor left the armed state (the specification leaves that open).
-    bit results_exact;
     // read_care_mask: bits of the last read() whose value the model stands behind
     bit [31:0] read_care_mask;
     // write_exact: 0 if the last write()'s response depended on READOUT_BUSY the model could not know
@@ -313,7 +309,6 @@ package km_ref_pkg;
       post_count = '0;
       end_reason = END_NONE;
       num_records_streamed = 0;
-      results_exact = 1;
     endfunction
 
     function void reset_all();
@@ -396,19 +391,8 @@ package km_ref_pkg;
             read_care_mask[ST_LOCKED_A] = 0;
             read_care_mask[ST_LOCKED_B] = 0;
           end
-          if (!results_exact) begin
-            read_care_mask[ST_STARTED_A]  = 0;
-            read_care_mask[ST_STARTED_B]  = 0;
-            read_care_mask[ST_ALIGN_LOST] = 0;
-          end
         end
-        REG_EVENTS: begin
-          data = events;
-          if (!results_exact) begin
-            read_care_mask[EV_DIVERGED]   = 0;
-            read_care_mask[EV_ALIGN_LOST] = 0;
-          end
-        end
+        REG_EVENTS: data = events;
         REG_IRQ_ENABLE: data = irq_enable;
         REG_EDGE_CFG: begin
           data[EDGE_FALLING_A] = cfg_falling[SIDE_A];
@@ -444,9 +428,6 @@ package km_ref_pkg;
         REG_END_REASON: data = end_reason;
         default: return RESP_SLVERR;
       endcase
-      if (!results_exact && (offset inside {REG_DIV_INDEX, REG_DIV_A, REG_DIV_B, REG_DIV_DIFF, REG_PAIR_COUNT,
-                                             REG_MISMATCH_COUNT, REG_SKEW}))
-        read_care_mask = '0;
       return RESP_OKAY;
     endfunction
 
@@ -466,6 +447,8 @@ package km_ref_pkg;
           bits = data[3:0];
           if (bits[CMD_ARM] && bits[CMD_DISARM]) return RESP_SLVERR;
           if (bits[CMD_ARM] && snap_armed) return RESP_SLVERR;
+          // spec, Monitor control: with MIN_PERIOD above MAX_PERIOD no edge could be accepted
+          if (bits[CMD_ARM] && cfg_min_period > cfg_max_period) return RESP_SLVERR;
           if (bits[CMD_ARM] && !snap_busy_known) write_exact = 0;
           if (bits[CMD_ARM] && snap_busy) return RESP_SLVERR;
           cmd_arm = bits[CMD_ARM];
@@ -627,7 +610,13 @@ package km_ref_pkg;
               accept[s] = 1;
               qcount[s] = 1;
             end else if (edge_now) begin
-              // only reachable with MIN_PERIOD > MAX_PERIOD: treat as a late edge (new reference)
+              // only with MIN_PERIOD > MAX_PERIOD, which ARM refuses
+              flag_error($sformatf(
+                         "cycle %0d: armed with MIN_PERIOD %0d above MAX_PERIOD %0d",
+                         cycle,
+                         cfg_min_period,
+                         cfg_max_period
+                         ));
               qcount[s] = 1;
             end else if (qcount[s] >= cfg_max_period) begin
               timeout_pulse[s] = 1;
@@ -673,7 +662,8 @@ package km_ref_pkg;
       causes[CAUSE_EXTERNAL] = trig_sync_out && !trig_sync_prev;
       fired = causes & cfg_trig_enable;
       trigger_now = (state == MON_ARMED) && !cmd_disarm && (fired != 0);
-      rec_mismatch_now = rec_out.valid && rec_out.mismatch;
+      // spec, Run end: a record leaving the comparator after the last armed cycle is discarded
+      rec_mismatch_now = armed && rec_out.valid && rec_out.mismatch;
 
       // ---------------- capture ring ----------------
       cap_end = 0;
@@ -757,7 +747,8 @@ package km_ref_pkg;
       if (busy && pkt_final && num_records_streamed >= pkt.size()) busy_known = 0;
 
       // ---------------- comparator: record of the current cycle, then the two stages ----------------
-      if (rec_out.valid && rec_out.pair) begin
+      // spec, Run end: from the first IDLE cycle the comparator counts and latches nothing
+      if (armed && rec_out.valid && rec_out.pair) begin
         pair_cnt = sat_inc32(pair_cnt);
         if (rec_out.mismatch) begin
           mismatch_cnt = sat_inc32(mismatch_cnt);
@@ -786,7 +777,8 @@ package km_ref_pkg;
       // ---------------- events and interrupt ----------------
       ev_set = '0;
       ev_set[EV_DIVERGED] = rec_mismatch_now;
-      ev_set[EV_ALIGN_LOST] = lost_event_prev;
+      // a loss pushed in the last armed cycle pulses in the first IDLE cycle: after the run end, no event
+      ev_set[EV_ALIGN_LOST] = lost_event_prev && armed;
       lost_event_prev = lost_event;
       ev_set[EV_TIMEOUT_A] = timeout_pulse[SIDE_A];
       ev_set[EV_TIMEOUT_B] = timeout_pulse[SIDE_B];
@@ -847,8 +839,8 @@ package km_ref_pkg;
         end
         events_set_now = '0;
       end
-      // the first cycle out of the armed state: bus cycles still waiting make the drained results uncertain
-      if (state_nxt == MON_IDLE && armed) results_exact = results_exact && !datapath_in_flight();
+      // spec, Run end: entries left in the aligner FIFOs and the comparator stages are discarded
+      if (state_nxt == MON_IDLE && armed) discard_in_flight();
       state = state_nxt;
       update_irq();
       cmd_arm = 0;
@@ -857,11 +849,18 @@ package km_ref_pkg;
       cmd_clear_counters = 0;
     endfunction
 
-    // a bus cycle the DUT might still move (or not) after the monitor stops: the specification does not say
-    function bit datapath_in_flight();
-      for (int s = 0; s < NUM_SIDES; s++) if (samp_valid[s]) return 1;
-      if (align_lost) return fifo[SIDE_A].size() != 0 || fifo[SIDE_B].size() != 0;
-      return fifo[SIDE_A].size() != 0 && fifo[SIDE_B].size() != 0;
+    // the run ends: nothing in flight in the datapath ever reaches a result, a record or an event
+    function void discard_in_flight();
+      for (int s = 0; s < NUM_SIDES; s++) begin
+        samp_valid[s]  = 0;
+        line_accept[s] = '0;
+        line_viol[s]   = '0;
+        fifo[s].delete();
+      end
+      al_out = '{default: 0};
+      cmp_stage = '{default: 0};
+      rec_out = '{default: 0};
+      lost_event_prev = 0;
     endfunction
 
     // overflow stop: a write that would overwrite a record the readout has not fetched

@@ -123,6 +123,7 @@ package km_tb_pkg;
     km_seq seq;
     km_rng rng;
     int unsigned filter_len;
+    int unsigned data_pins;  // WIDTH: random glitches pick one of these or the clock
     // waveform
     int unsigned period;
     int unsigned high;
@@ -163,6 +164,7 @@ package km_tb_pkg;
       seq               = seq_value;
       rng               = new(seed ^ (64'(side_value) << 56));
       filter_len        = filter_len_value;
+      data_pins         = DATA_W;
       period            = 16;
       high              = 8;
       offset            = 3;
@@ -372,7 +374,8 @@ package km_tb_pkg;
       if (glitch_permille > 0 && rng.chance(glitch_permille)) begin
         int unsigned pin;
         int unsigned len;
-        pin = rng.below(NUM_PINS);
+        pin = rng.below(data_pins + 1);
+        if (pin == data_pins) pin = CLK_PIN;
         len = 1 + rng.below(glitch_max);
         if (pin == CLK_PIN ? glitch_on_clock : (glitch_on_data && seq.word_mask[pin])) begin
           if (glitch_left[pin] == 0 && glitch_block[pin] == 0 && (!glitch_isolated || steady_around(

@@ -1,25 +1,37 @@
 // kestrel-match top-level bench: board models for side A and B, AXI4-Lite master, AXI4-Stream sink and the
 // reference model, stepped on one core-cycle grid; the test is chosen by +test=NAME, the stimulus by +seed=N.
-module tb_top;
+// The DUT parameters are the bench's: every size in the stimulus and the model follows them.
+module tb_top #(
+    parameter int unsigned WIDTH      = 32,
+    parameter int unsigned FILTER_LEN = 3,
+    parameter int unsigned MIN_PERIOD = 8,
+    parameter int unsigned MAX_PERIOD = 4096,
+    parameter int unsigned MAX_SKEW   = 4,
+    parameter int unsigned DEPTH      = 256
+);
   import km_pkg::*;
   import km_ref_pkg::*;
   import km_tb_pkg::*;
 
-  localparam int unsigned WIDTH = 32;
-  localparam int unsigned FILTER_LEN = 3;
-  localparam int unsigned MIN_PERIOD = 8;
-  localparam int unsigned MAX_PERIOD = 4096;
-  localparam int unsigned MAX_SKEW = 4;
-  localparam int unsigned DEPTH = 256;
   localparam int unsigned AXIL_ADDR_W = 8;
   localparam int unsigned HALF_PERIOD = 1250;  // core clock 400 MHz, in the default 1 ps time unit
   localparam int unsigned SETTLE = 200;  // outputs read this long after the rising edge
   localparam int unsigned DRIVE_SETTLE = 100;  // handshakes sampled this long after the inputs change
   localparam int unsigned HIST_LEN = 256;  // cycles of output history kept for latency measurement
   localparam int unsigned FLAG_WINDOW = 20;  // a divergence not flagged this many cycles after its strobe fails
-  localparam bit [31:0] START_MASK_STD = 32'hFF00_0000;
-  localparam bit [31:0] START_VALUE_STD = 32'hA500_0000;
-  localparam int unsigned PHASE_BIT = 23;  // the bench's "read phase" pin: bits float while it is 0
+  // Pin roles of the bench's bus, from the top: start marker field, the "read phase" pin (bits float while it
+  // is 0), one spare pin; from the bottom: static floating candidates, then conditional ones. Narrow buses
+  // (WIDTH 8..31) keep the same roles with two-bit fields.
+  localparam bit WIDE = WIDTH >= 32;
+  localparam bit [31:0] WIDTH_MASK = WIDE ? 32'hFFFF_FFFF : 32'((64'd1 << WIDTH) - 1);
+  localparam bit [31:0] START_MASK_STD = WIDE ? 32'hFF00_0000 : 32'(32'h3 << (WIDTH - 2));
+  localparam bit [31:0] START_VALUE_STD = WIDE ? 32'hA500_0000 : 32'(32'h2 << (WIDTH - 2));
+  localparam int unsigned PHASE_BIT = WIDE ? 23 : WIDTH - 3;
+  localparam int unsigned FLOAT_STATIC_BITS = WIDE ? 8 : 2;  // static floating pins among bits 0..N-1
+  localparam int unsigned FLOAT_COND_LSB = WIDE ? 8 : 2;
+  localparam int unsigned FLOAT_COND_BITS = WIDE ? 8 : 2;
+  localparam bit [31:0] SPARE_BIT = WIDE ? 32'h0010_0000 : 32'(32'h1 << (WIDTH - 4));  // never floats
+  localparam bit [31:0] DIV_BIT_STD = WIDE ? 32'h0001_0000 : SPARE_BIT;
   localparam int unsigned DEFAULT_WATCHDOG = 900_000;
 
   // ------------------------------------------------------------------------------------------------
@@ -311,7 +323,9 @@ module tb_top;
     trig_hist[slot] = trigger;
     div_mode_hist[slot] = div_mode();
     if (trigger && !trig_hist[(slot+HIST_LEN-1)%HIST_LEN]) dut_trig_rise = cyc;
-    if (div_mode() && irq && !irq_hist[(slot+HIST_LEN-1)%HIST_LEN]) irq_rises.push_back(cyc);
+    // a rise in the cycle IRQ_ENABLE changes to DIVERGED alone shows an event set earlier, not a new one
+    if (div_mode() && div_mode_hist[(slot+HIST_LEN-1)%HIST_LEN] && irq && !irq_hist[(slot+HIST_LEN-1)%HIST_LEN])
+      irq_rises.push_back(cyc);
     track_divergences();
     // autoclear of DIVERGED so that every divergence raises o_irq anew
     if (autoclear_div && div_mode() && irq && (clear_op == null || clear_op.done))
@@ -348,7 +362,7 @@ module tb_top;
         continue;
       end
       entry.can_irq  = div_mode_hist[int'(entry.lsc%HIST_LEN)] && !irq_hist[int'(entry.lsc%HIST_LEN)];
-      entry.can_trig = !trig_hist[int'(entry.lsc%HIST_LEN)];
+      entry.can_trig = !trig_hist[int'(entry.lsc%HIST_LEN)] && model.cfg_trig_enable[CAUSE_MISMATCH];
       pending.push_back(entry);
     end
     for (int i = 0; i < pending.size(); i++) begin
@@ -601,10 +615,19 @@ module tb_top;
     return run;
   endfunction
 
-  // floating bits: static ones in the low byte, conditional ones (while PHASE_BIT is 0) in bits 15:8
+  // floating bits: static ones in the low field, conditional ones (while PHASE_BIT is 0) in the next field
   function automatic void random_floats(ref run_t run);
-    run.float_static = 32'(1 << trng.below(8)) | 32'(1 << trng.below(8));
-    run.float_cond   = 32'(8'(trng.next()) | 8'h01) << 8;
+    bit [31:0] cond_field;
+    run.float_static = 32'(1 << trng.below(FLOAT_STATIC_BITS)) | 32'(1 << trng.below(FLOAT_STATIC_BITS));
+    cond_field       = trng.next() & 32'((64'd1 << FLOAT_COND_BITS) - 1);
+    run.float_cond   = (cond_field | 32'h1) << FLOAT_COND_LSB;
+  endfunction
+
+  // a pre-trigger length of the default DEPTH 256, scaled to this DEPTH (identity at 256)
+  function automatic int unsigned pre_len(int unsigned at_depth_256);
+    int unsigned scaled;
+    scaled = at_depth_256 * DEPTH / 256;
+    return scaled > DEPTH - 1 ? DEPTH - 1 : scaled;
   endfunction
 
   function automatic bit [31:0] random_div_bits(run_t run);
@@ -614,7 +637,7 @@ module tb_top;
     bits   = '0;
     while (bits == 0) bits = 32'(1 << trng.below(WIDTH)) & ~masked;
     if (trng.chance(300)) bits |= (trng.next() & ~masked);
-    return bits;
+    return bits & WIDTH_MASK;
   endfunction
 
   function automatic void setup_board(km_board board, run_t run, int unsigned offset, bit falling);
@@ -916,7 +939,7 @@ module tb_top;
       run.offset_b         = trng.range(1, 5);
       run.skew             = skew;
       run.phase            = (skew == 0) ? trng.range(1, 4) : run.period / 2 + trng.range(-1, 1);
-      run.pre_trig         = trng.range(16, 160);
+      run.pre_trig         = pre_len(trng.range(16, 160));
       run.post_len         = trng.range(16, 120);
       run.sw_trigger_after = 360 + trng.range(0, 40);
       run.irq_enable       = 9'h1FF;
@@ -954,7 +977,7 @@ module tb_top;
       run.div_first        = trng.range(5, 150);
       run.div_spacing      = trng.range(12, 30);
       run.div_bits         = random_div_bits(run);
-      run.pre_trig         = trng.range(0, 200);
+      run.pre_trig         = pre_len(trng.range(0, 200));
       run.post_len         = trng.range(run.div_spacing * 4, 200);
       run.sw_trigger_after = -1;
       run.irq_enable       = 9'(1 << EV_DIVERGED);
@@ -997,12 +1020,12 @@ module tb_top;
       end
       if (trng.chance(250)) begin
         // a divergence on don't-care bits only: a masked difference, never a mismatch
-        run.dc_extra   = 32'h0010_0000;
-        run.div_bits   = 32'h0010_0000;
+        run.dc_extra   = SPARE_BIT;
+        run.div_bits   = SPARE_BIT;
         run.div_count  = 2;
         run.expect_div = 0;
       end
-      run.pre_trig         = trng.range(0, 150);
+      run.pre_trig         = pre_len(trng.range(0, 150));
       run.post_len         = trng.range(0, 300);
       run.tready_mode      = TREADY_RANDOM;
       run.tready_permille  = trng.range(4000 / run.period + 300, 1000);
@@ -1025,7 +1048,7 @@ module tb_top;
       run.glitch_permille  = 40;
       run.slip_after       = 1000;
       run.sw_trigger_after = -1;
-      run.pre_trig         = 100;
+      run.pre_trig         = pre_len(100);
       run.post_len         = 60;
       run.irq_enable       = 9'h1FF;
       run.seq_check        = 1;
@@ -1073,7 +1096,7 @@ module tb_top;
     run                  = default_run();
     run.sw_trigger_after = -1;
     run.expect_div       = 0;
-    run.pre_trig         = 40;
+    run.pre_trig         = pre_len(40);
     run.post_len         = 40;
     run.irq_enable       = 9'(1 << EV_DIVERGED);
     run.div_first        = 30;
@@ -1202,7 +1225,7 @@ module tb_top;
   task automatic test_backpressure();
     run_t run;
     run                  = default_run();
-    run.pre_trig         = 64;
+    run.pre_trig         = pre_len(64);
     run.post_len         = 1000;
     run.tready_mode      = TREADY_LOW;
     run.tready_low_hold  = 500;
@@ -1213,19 +1236,19 @@ module tb_top;
     run_and_wait(run, "TREADY low while the ring wraps");
     intent(model_reg(REG_END_REASON) == END_OVERFLOW && model.events[EV_OVERFLOW], "overflow end");
     intent(model.pkt.size() == DEPTH + 2, $sformatf("DEPTH+2 records written (%0d)", model.pkt.size()));
-    intent(model_reg(REG_PRE_COUNT) == 64, "pre-trigger part of 64");
+    intent(model_reg(REG_PRE_COUNT) == pre_len(64), $sformatf("pre-trigger part of %0d", pre_len(64)));
     run                  = default_run();
-    run.pre_trig         = 64;
+    run.pre_trig         = pre_len(64);
     run.post_len         = 600;
     run.tready_mode      = TREADY_RANDOM;
-    run.tready_permille  = 350;
+    run.tready_permille  = DEPTH >= 64 ? 350 : 500;  // keeps up on average; a small ring needs margin
     run.sw_trigger_after = 120;
     run.irq_enable       = 9'h1FF;
     run.seq_check        = 1;
     run.max_bus_cycles   = 2000;
     run_and_wait(run, "slow TREADY that keeps up");
     intent(model_reg(REG_END_REASON) == END_POST_LEN && !model.events[EV_OVERFLOW], "no overflow");
-    intent(model.pkt.size() == 664, "all records");
+    intent(model.pkt.size() == pre_len(64) + 600, "all records");
   endtask
 
   // unmapped offsets, read-only registers, illegal values, double commands
@@ -1269,12 +1292,24 @@ module tb_top;
     reg_read(REG_ID + 1);
     reg_read(REG_PARAMS + 3);
     reg_write(REG_IRQ_ENABLE + 2, 32'h0000_01FF);
+    // ARM with MIN_PERIOD above MAX_PERIOD: the whole CMD write refused
+    reg_write(REG_MAX_PERIOD, 100);
+    reg_write(REG_MIN_PERIOD, 101);
+    reg_write(REG_CMD, 32'(1 << CMD_ARM));
+    intent(last_exp == RESP_SLVERR, "ARM with MIN_PERIOD above MAX_PERIOD refused");
+    reg_write(REG_CMD, 32'(1 << CMD_ARM) | 32'(1 << CMD_CLEAR_COUNTERS) | 32'(1 << CMD_SW_TRIGGER));
+    intent(last_exp == RESP_SLVERR, "ARM with MIN_PERIOD above MAX_PERIOD refused with other CMD bits");
+    reg_read(REG_STATUS);
+    reg_write(REG_MIN_PERIOD, 100);
+    reg_write(REG_CMD, 32'(1 << CMD_ARM));
+    intent(last_exp == RESP_OKAY, "ARM with MIN_PERIOD equal to MAX_PERIOD accepted");
+    reg_write(REG_CMD, 32'(1 << CMD_DISARM));
     read_all_registers();
     // then a normal run
     run = default_run();
     run.div_count = 1;
     run.div_first = 40;
-    run.div_bits = 32'h0001_0000;
+    run.div_bits = DIV_BIT_STD;
     run.sw_trigger_after = -1;
     run.expect_div = 1;
     run.irq_enable = 9'(1 << EV_DIVERGED);
@@ -1322,7 +1357,7 @@ module tb_top;
   task automatic test_arm_busy();
     run_t run;
     run = default_run();
-    run.pre_trig = 30;
+    run.pre_trig = pre_len(30);
     run.post_len = 20;
     run.tready_mode = TREADY_LOW;
     run.tready_low_hold = 50;
@@ -1348,7 +1383,7 @@ module tb_top;
       run.max_period = 300;
       run.irq_enable = 9'((1 << EV_TIMEOUT_A) | (1 << EV_TIMEOUT_B) | (1 << EV_CAPTURE_DONE));
       run.post_len = 200;
-      run.pre_trig = 50;
+      run.pre_trig = pre_len(50);
       stop_a = variant % 3 != 1;
       stop_b = variant % 3 != 0;
       after = variant >= 3;
@@ -1384,6 +1419,7 @@ module tb_top;
       run.irq_enable = 9'(1 << EV_TIMEOUT_B);
       run.trig_enable = 6'((1 << CAUSE_MISMATCH) | (1 << CAUSE_SOFTWARE));
       run.sw_trigger_after = -1;
+      run.post_len = 128;  // longer than the 500 cycles to the DISARM
       seq.marker = -1;
       fork
         begin
@@ -1418,7 +1454,7 @@ module tb_top;
       run.use_start = (i == 1 || i == 2);
       run.sw_trigger_after = 150;
       run.post_len = 40;
-      run.pre_trig = 40;
+      run.pre_trig = pre_len(40);
       run.trig_enable = TRIG_ENABLE_RESET;
       run.irq_enable = 9'h1FF;
       run.max_bus_cycles = 400;
@@ -1430,6 +1466,35 @@ module tb_top;
                "periods MIN and MAX accepted");
         default: intent(model.events[EV_TIMEOUT_A] && model_reg(REG_CYCLES_A) == 0, "timeouts above MAX");
       endcase
+    end
+    board_a.set_period(16);
+    board_b.set_period(16);
+  endtask
+
+  // bus periods of exactly MAX_PERIOD (the register's reset value and upper limit) and one more
+  task automatic test_period_max();
+    int unsigned periods[2] = '{MAX_PERIOD, MAX_PERIOD + 1};
+    foreach (periods[i]) begin
+      run_t run;
+      run = default_run();
+      run.period = periods[i];
+      run.max_period = MAX_PERIOD;
+      run.phase = 3;
+      run.sw_trigger_after = 12;
+      run.pre_trig = 4;
+      run.post_len = 6;
+      run.irq_enable = 9'h1FF;
+      run.seq_check = 1;
+      run.max_bus_cycles = 60;
+      run_and_wait(run, $sformatf("period %0d, MAX_PERIOD %0d", periods[i], MAX_PERIOD));
+      if (i == 0)
+        intent(
+            !model.events[EV_VIOL_A] && !model.events[EV_TIMEOUT_A] && !model.events[EV_TIMEOUT_B] &&
+            model_reg(
+            REG_CYCLES_A) >= 12 && model_reg(REG_END_REASON) == END_POST_LEN, "period MAX_PERIOD accepted");
+      else
+        intent(model.events[EV_TIMEOUT_A] && model_reg(REG_CYCLES_A) == 0 && model_reg(REG_END_REASON
+               ) == END_TIMEOUT, "period MAX_PERIOD+1 times out");
     end
     board_a.set_period(16);
     board_b.set_period(16);
@@ -1469,7 +1534,7 @@ module tb_top;
     run = default_run();
     run.tready_permille = 300;
     run.sw_trigger_after = 40;
-    run.pre_trig = 200;
+    run.pre_trig = pre_len(200);
     seq.marker = -1;
     fork
       begin
@@ -1538,6 +1603,327 @@ module tb_top;
   endtask
 
   // ------------------------------------------------------------------------------------------------
+  // Results final at the run end; ARM refused with MIN_PERIOD above MAX_PERIOD
+  // ------------------------------------------------------------------------------------------------
+  localparam int unsigned STRETCH_BUS_CYCLES = 2000;  // bus cycles both boards run after a run end
+  localparam int unsigned POLL_GAP = 40;  // cycles between EVENTS reads in the stretch
+
+  // every result register and EVENTS read (each matched to the model by the master); DUT values kept
+  task automatic read_results(ref bit [31:0] values[$], ref bit [7:0] regs[$]);
+    result_registers(regs);
+    regs.push_back(REG_EVENTS);
+    values.delete();
+    foreach (regs[i]) begin
+      reg_read(regs[i]);
+      values.push_back(last_rdata);
+    end
+  endtask
+
+  // DISARM written with zero AXI delays, so that its cycle follows the bench's choice
+  task automatic disarm_now();
+    km_axil_op op;
+    axi.fast = 1;
+    op = axi.post_write(REG_CMD, 32'(1 << CMD_DISARM), 4'hF);
+    wait_op(op);
+    axi.fast = 0;
+  endtask
+
+  // B's next bus cycle as the model sees it presented, then a chosen number of cycles: the run end then
+  // falls on a chosen cycle of that bus cycle's way through the aligner and the comparator
+  task automatic wait_b_strobe(int unsigned delay, int unsigned max_cycles);
+    int unsigned count;
+    count = 0;
+    while (!model.samp_valid[SIDE_B] && count < max_cycles) begin
+      @(posedge clk);
+      count++;
+    end
+    intent(count < max_cycles, "a B bus cycle before the timed DISARM");
+    wait_cycles(delay);
+  endtask
+
+  // After a run end both boards keep running: B diverges, A's clock gets an extra FILTER_LEN pulse, B's
+  // clock stops for longer than MAX_PERIOD and restarts, A slips beyond MAX_SKEW, i_trig_in rises. None of
+  // it may move a result register, an event, o_irq or o_trigger. In the first half IRQ_ENABLE is set to the
+  // events not yet set, so o_irq (compared with the model every cycle) shows any event the DUT sets; in the
+  // second half it enables one set event at a time, so o_irq shows that event clearing. EVENTS is also read
+  // every POLL_GAP cycles, and every result register is read at the start and at the end of the stretch.
+  task automatic stretch_after_end(string label);
+    bit     [          31:0] first         [$];
+    bit     [          31:0] second        [$];
+    bit     [           7:0] regs          [$];
+    bit     [NUM_EVENTS-1:0] events_at_end;
+    longint                  start_index;
+    longint                  stop_cycle;
+    bit                      stop_done;
+    bit                      slip_done;
+    bit                      trig_done;
+    int                      hold_bit;
+    longint                  hold_next;
+    intent(model.state == MON_IDLE && !model.is_armed(), {"stretch after the run end: ", label});
+    events_at_end = model.events;
+    reg_write(REG_IRQ_ENABLE, 32'(~events_at_end));
+    intent(last_exp == RESP_OKAY && !model.irq, "IRQ_ENABLE set to the events not yet set");
+    read_results(first, regs);
+    start_index = board_a.cur_index();
+    for (int j = 0; j < 30; j++) board_b.diverge_at[board_b.cur_index()+6+j] = DIV_BIT_STD;
+    for (int j = 0; j < 40; j++) board_b.diverge_at[board_b.cur_index()+60+37*j] = SPARE_BIT | DIV_BIT_STD;
+    board_a.glitch_at((start_index + 20) * board_a.period + board_a.period / 2 + board_a.period / 4, CLK_PIN,
+                      FILTER_LEN);
+    stop_cycle = -1;
+    stop_done  = 0;
+    slip_done  = 0;
+    trig_done  = 0;
+    hold_bit   = -1;
+    hold_next  = STRETCH_BUS_CYCLES / 2;
+    while (board_a.cur_index() < start_index + STRETCH_BUS_CYCLES) begin
+      longint done_index;
+      done_index = board_a.cur_index() - start_index;
+      if (!trig_done && done_index >= 40) begin
+        trig_level = 1;
+        trig_done  = 1;
+      end
+      if (trig_done && done_index >= 50) trig_level = 0;
+      if (!stop_done && stop_cycle < 0 && done_index >= 100) begin
+        board_b.stop_req = 1;
+        stop_cycle = cyc;
+      end
+      if (!stop_done && stop_cycle >= 0 && board_b.stopped &&
+          cyc > stop_cycle + longint'(model.cfg_max_period) + 200) begin
+        board_b.stopped = 0;
+        stop_done = 1;
+      end
+      if (!slip_done && done_index >= 600) begin
+        board_a.pause_req = (MAX_SKEW + 2) * board_a.period;
+        slip_done = 1;
+      end
+      if (done_index >= hold_next && events_at_end != 0) begin
+        do hold_bit = (hold_bit + 1) % NUM_EVENTS; while (!events_at_end[hold_bit]);
+        reg_write(REG_IRQ_ENABLE, 32'(1 << hold_bit));
+        intent(model.irq, $sformatf("o_irq held by event %0d alone", hold_bit));
+        hold_next = done_index + 100;
+      end
+      reg_read(REG_EVENTS);
+      km_log::check(last_rdata == 32'(events_at_end), $sformatf(
+                    "%s: EVENTS 0x%03h after the run end, 0x%03h at the end", label, last_rdata, events_at_end
+                    ));
+      wait_cycles(POLL_GAP);
+    end
+    trig_level = 0;
+    intent(stop_done && slip_done, "B stopped and restarted, A slipped, in the stretch");
+    read_results(second, regs);
+    foreach (regs[i])
+      km_log::check(second[i] == first[i], $sformatf(
+                    "%s: register 0x%02h read 0x%08h after %0d bus cycles, 0x%08h at the run end",
+                    label,
+                    regs[i],
+                    second[i],
+                    STRETCH_BUS_CYCLES,
+                    first[i]
+                    ));
+    intent(model.events == events_at_end, "model events frozen");
+  endtask
+
+  // runs ended by POST_LEN, OVERFLOW, TIMEOUT and DISARM (triggered and not), B diverging up to the end,
+  // each followed by the stretch
+  task automatic test_after_end();
+    int unsigned sweep;
+    sweep = (seed * 3) % 8;
+    for (int kind = 0; kind < 5; kind++) begin
+      run_t        run;
+      end_reason_e expected;
+      string       label;
+      run = default_run();
+      random_floats(run);
+      run.skew             = trng.range(-int'(MAX_SKEW), int'(MAX_SKEW));
+      run.phase            = (run.skew == 0) ? trng.range(1, 4) : run.period / 2 + trng.range(-1, 1);
+      run.trig_enable      = 6'(1 << CAUSE_SOFTWARE);
+      run.irq_enable       = 9'h1FF;
+      run.sw_trigger_after = 60;
+      run.pre_trig         = pre_len(40);
+      run.seq_check        = 1;
+      seq.marker           = -1;
+      case (kind)
+        0: begin
+          run.post_len = 30;
+          expected = END_POST_LEN;
+          label = "end by POST_LEN";
+        end
+        1: begin
+          run.post_len = 1000;
+          run.tready_mode = TREADY_LOW;
+          run.tready_low_hold = 300;
+          run.reader_stalled = 1;
+          expected = END_OVERFLOW;
+          label = "end by OVERFLOW";
+        end
+        2: begin
+          run.post_len = 1000;
+          run.max_period = 300;
+          expected = END_TIMEOUT;
+          label = "end by TIMEOUT (B stops)";
+        end
+        default: begin
+          run.post_len = 1000;
+          expected = END_DISARM;
+          label = $sformatf("end by DISARM %0d cycles after a B bus cycle", sweep + 4 * (kind - 3));
+        end
+      endcase
+      fork
+        begin
+          while (!(seq.marker >= 0)) @(posedge clk);
+          while (!(model.state == MON_TRIGGERED)) @(posedge clk);
+          // B differs on every word from here on, so any pair still in flight at the end is a mismatch
+          for (int j = 0; j < 3000; j++) board_b.diverge_at[board_b.cur_index()+2+j] = DIV_BIT_STD;
+          if (kind == 2) begin
+            wait_bus_index(board_a, board_a.cur_index() + 20, 100000);
+            board_b.stop_req = 1;
+          end
+          if (kind >= 3) begin
+            wait_bus_index(board_a, board_a.cur_index() + 30, 100000);
+            wait_b_strobe(sweep + 4 * (kind - 3), 4 * MAX_PERIOD);
+            disarm_now();
+          end
+        end
+      join_none
+      run_and_wait(run, label);
+      board_b.stopped = 0;
+      intent(model_reg(REG_END_REASON) == expected && model.events[EV_CAPTURE_DONE], $sformatf(
+             "%s: END_REASON %0d", label, model_reg(REG_END_REASON)));
+      intent(model.events[EV_DIVERGED] && model_reg(REG_MISMATCH_COUNT) > 0, "B diverged before the end");
+      stretch_after_end(label);
+    end
+    // DISARM before a trigger: the run ends without a capture; B starts to differ just before the end
+    for (int rep = 0; rep < 2; rep++) begin
+      run_t   run;
+      longint marker;
+      string  label;
+      label = $sformatf("DISARM before a trigger, %0d cycles after a B bus cycle", sweep + 4 * rep);
+      run   = default_run();
+      random_floats(run);
+      run.skew        = trng.range(-int'(MAX_SKEW), int'(MAX_SKEW));
+      run.phase       = (run.skew == 0) ? trng.range(1, 4) : run.period / 2 + trng.range(-1, 1);
+      run.trig_enable = 6'(1 << CAUSE_SOFTWARE);
+      run.irq_enable  = 9'h1FF;
+      $display("run %s: skew %0d phase %0d", label, run.skew, run.phase);
+      while (model.state != MON_IDLE) @(posedge clk);
+      if (model.pkt.size() > 0) wait_stream_done(20 * DEPTH * BEATS_PER_RECORD);
+      setup_board(board_a, run, run.offset_a, run.falling_a);
+      setup_board(board_b, run, run.offset_b, run.falling_b);
+      seq.start_mask      = START_MASK_STD;
+      seq.start_value     = START_VALUE_STD;
+      seq.marker          = -1;
+      sink.mode           = TREADY_RANDOM;
+      sink.ready_permille = run.tready_permille;
+      set_skew(run.skew, run.phase, run.period);
+      write_run_config(run);
+      model.reader_stalled = 0;
+      cmd(CMD_ARM);
+      intent(last_exp == RESP_OKAY, "ARM accepted by the model");
+      marker = (board_a.cur_index() > board_b.cur_index() ? board_a.cur_index() : board_b.cur_index()) + 3;
+      seq.marker = marker;
+      wait_bus_index(board_a, marker + 80, 100000);
+      for (int j = 0; j < 3000; j++) board_b.diverge_at[board_b.cur_index()+1+j] = DIV_BIT_STD;
+      wait_b_strobe(sweep + 4 * rep, 4 * MAX_PERIOD);
+      disarm_now();
+      while (model.state != MON_IDLE) @(posedge clk);
+      wait_until_idle(2000);
+      read_all_registers();
+      intent(model.trigger_cycle < 0 && model.pkt.size() == 0 && !model.events[EV_CAPTURE_DONE], {
+             label, ": no trigger, no capture"});
+      intent(model_reg(REG_PAIR_COUNT) > 50, "pairs counted before the DISARM");
+      stretch_after_end(label);
+    end
+  endtask
+
+  // ARM with MIN_PERIOD above MAX_PERIOD: SLVERR, the whole CMD write has no effect, the monitor stays
+  // IDLE with the previous run's results, events and o_trigger; MIN_PERIOD equal to MAX_PERIOD arms
+  task automatic test_arm_minmax();
+    run_t               run;
+    bit          [31:0] first [$];
+    bit          [31:0] second[$];
+    bit          [ 7:0] regs  [$];
+    int unsigned        pairs [3] [2];
+    // a run that leaves results, events and o_trigger set: an ARM would clear them all
+    run                  = default_run();
+    run.div_count        = 2;
+    run.div_first        = 30;
+    run.div_bits         = DIV_BIT_STD;
+    run.sw_trigger_after = -1;
+    run.expect_div       = 1;
+    run.irq_enable       = 9'(1 << EV_DIVERGED);
+    run.seq_check        = 1;
+    run_and_wait(run, "run before the refused ARMs");
+    reg_write(REG_IRQ_ENABLE, 32'h1FF);
+    intent(model.trigger && model.irq && model_reg(REG_PAIR_COUNT) > 0, "results and events set by the run");
+    read_results(first, regs);
+    pairs = '{'{MIN_PERIOD + 1, MIN_PERIOD}, '{MAX_PERIOD, 2}, '{17, 16}};
+    foreach (pairs[p]) begin
+      reg_write(REG_MAX_PERIOD, pairs[p][1]);
+      intent(last_exp == RESP_OKAY, "MAX_PERIOD alone is legal");
+      reg_write(REG_MIN_PERIOD, pairs[p][0]);
+      intent(last_exp == RESP_OKAY, "MIN_PERIOD alone is legal");
+      for (int variant = 0; variant < 4; variant++) begin
+        bit [31:0] bits;
+        bits = 32'(1 << CMD_ARM);
+        if (variant == 1) bits |= 32'(1 << CMD_SW_TRIGGER);
+        if (variant == 2) bits |= 32'(1 << CMD_CLEAR_COUNTERS);
+        if (variant == 3)
+          bits |= 32'(1 << CMD_SW_TRIGGER) | 32'(1 << CMD_CLEAR_COUNTERS) | (trng.next() << 4);
+        reg_write(REG_CMD, bits);
+        intent(last_exp == RESP_SLVERR, $sformatf(
+               "ARM (CMD 0x%08h) with MIN_PERIOD %0d above MAX_PERIOD %0d refused",
+               bits,
+               pairs[p][0],
+               pairs[p][1]
+               ));
+        km_log::check(last_resp == RESP_SLVERR, $sformatf(
+                      "CMD 0x%08h with MIN_PERIOD %0d above MAX_PERIOD %0d: BRESP %0d",
+                      bits,
+                      pairs[p][0],
+                      pairs[p][1],
+                      last_resp
+                      ));
+        wait_cycles(trng.range(1, 200));
+        reg_read(REG_STATUS);
+        km_log::check(last_rdata[ST_STATE_LSB+:2] == MON_IDLE, "state IDLE after a refused ARM");
+      end
+    end
+    wait_cycles(2000);
+    read_results(second, regs);
+    foreach (regs[i])
+      km_log::check(
+          second[i] == first[i], $sformatf(
+          "register 0x%02h read 0x%08h after the refused ARMs, 0x%08h before", regs[i], second[i], first[i]));
+    intent(model.state == MON_IDLE && model.trigger, "model: no run started");
+    // MIN_PERIOD equal to MAX_PERIOD is legal: a run with bus period MIN = MAX, against the model
+    run = default_run();
+    random_floats(run);
+    run.min_period       = run.period;
+    run.max_period       = run.period;
+    run.post_len         = 64;
+    run.div_count        = 2;
+    run.div_first        = trng.range(5, 80);
+    run.div_bits         = random_div_bits(run);
+    run.sw_trigger_after = -1;
+    run.expect_div       = 1;
+    run.irq_enable       = 9'(1 << EV_DIVERGED);
+    run.seq_check        = 1;
+    run_and_wait(run, "run with MIN_PERIOD equal to MAX_PERIOD after the refused ARMs");
+    intent(!model.events[EV_VIOL_A] && !model.events[EV_TIMEOUT_A] && model_reg(REG_CYCLES_A) > 50, $sformatf(
+           "every bus cycle accepted at MIN = MAX (events 0x%03h, CYCLES_A %0d)",
+           model.events,
+           model_reg(
+               REG_CYCLES_A
+           )
+           ));
+    // and the default pair once more
+    run                  = default_run();
+    run.sw_trigger_after = 50;
+    run.seq_check        = 1;
+    run_and_wait(run, "run with the default MIN_PERIOD and MAX_PERIOD");
+  endtask
+
+  // ------------------------------------------------------------------------------------------------
   // End of test: targets and verdict
   // ------------------------------------------------------------------------------------------------
   function automatic void finish_test();
@@ -1596,8 +1982,11 @@ module tb_top;
     trace_on = $test$plusargs("trace");
     trng = new(64'(seed) ^ 64'h7E57);
     seq = new(mix64(64'(seed) ^ 64'h5E9));
+    seq.word_mask = WIDTH_MASK;
     board_a = new("board A", 0, seq, 64'(seed), FILTER_LEN);
     board_b = new("board B", 1, seq, 64'(seed), FILTER_LEN);
+    board_a.data_pins = WIDTH;
+    board_b.data_pins = WIDTH;
     axi = new(64'(seed));
     sink = new(64'(seed));
     model = new(WIDTH, FILTER_LEN, MIN_PERIOD, MAX_PERIOD, MAX_SKEW, DEPTH);
@@ -1634,8 +2023,11 @@ module tb_top;
       "arm_busy": test_arm_busy();
       "bus_stop": test_bus_stop();
       "period": test_period();
+      "period_max": test_period_max();
       "reset_op": test_reset_op();
       "rand_init": test_rand_init();
+      "after_end": test_after_end();
+      "arm_minmax": test_arm_minmax();
       default: km_log::fail({"unknown test ", test_name});
     endcase
     wait_cycles(40);

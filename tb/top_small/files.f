@@ -1,0 +1,5 @@
+-f rtl/sim.f
+tb/top/km_ref_pkg.sv
+tb/top/km_tb_pkg.sv
+tb/top/tb_top.sv
+tb/top_small/tb_top_small.sv
