@@ -82,7 +82,7 @@ module meter_arbiter
   for (genvar chan = 0; chan < CHANNELS; chan++) begin : g_no_starve
     a_no_starvation :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_request[chan] && |o_grant && !o_grant[chan] |-> passed_r[chan] < CHANNELS - 1);
+      i_request[chan] && |o_grant && !o_grant[chan] |-> passed_r[chan] + 1 < CHANNELS);
   end
 `endif
 
