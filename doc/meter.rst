@@ -31,8 +31,10 @@ AXI4-Lite, and as one record on AXI4-Stream. It is a companion of the compare mo
                                                   |
                            AXI4-Lite <-> meter_regs (CMD, STATUS, EVENTS, config, bank read) -> o_irq
 
-Everything runs on one clock, ``i_clk``; ``i_rst_n`` is synchronous and active low, and resets every register
-of the block (control and data). The oscillator inputs are never used as clocks.
+Everything runs on one clock, ``i_clk``; ``i_rst_n`` is synchronous and active low. It resets all control state
+and every register software can see (configuration, events, counters, result banks, the stream); pipeline data
+registers (multiplier stages, the channels' period pipeline and slot, the divider's operands, FIFO entries) are
+not reset, since a reset valid bit or count qualifies each of them. The oscillator inputs are never used as clocks.
 
 Conventions: "in cycle *t*" means the value a register holds between rising edges *t* and *t+1*; a *pulse* is
 high for one cycle; a signal "comb in cycle *t*" is combinational from the registers of cycle *t*. The *start
@@ -543,7 +545,8 @@ gate closes before the previous one of     OVERRUN event and count; the newer ga
 the channel was taken by the divider
 record finds the FIFO full (TREADY low)    record dropped: DROPPED event and count; the bank is still updated
 input faster than CLK_HZ/(2 x FILTER_LEN)  not measured correctly (the filter removes or merges pulses)
-reset during operation                     every register returns to reset; the stream drops at once
+reset during operation                     every control and visible register returns to reset; the stream drops
+                                           at once
 ========================================== =======================================================================
 
 Verification
