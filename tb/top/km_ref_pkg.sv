@@ -83,6 +83,10 @@ package km_ref_pkg;
     // write_exact: 0 if the last write()'s response depended on READOUT_BUSY the model could not know
     bit write_exact;
     longint unsigned num_records_streamed;
+    // what the last run end discarded: aligner FIFO entries, and pairs that were already formed or could
+    // have been formed from both FIFOs (the bench reports them to show the end fell on work in flight)
+    int unsigned discarded_entries;
+    int unsigned discarded_pairs;
 
     // ---- register file
     bit cfg_falling[NUM_SIDES];
@@ -193,6 +197,8 @@ package km_ref_pkg;
       fifo_depth = 1;
       while (fifo_depth < max_skew + 1) fifo_depth *= 2;
       reader_stalled = 0;
+      discarded_entries = 0;
+      discarded_pairs = 0;
       cycle = 0;
       model_error = 0;
       model_error_msg = "";
@@ -851,6 +857,11 @@ package km_ref_pkg;
 
     // the run ends: nothing in flight in the datapath ever reaches a result, a record or an event
     function void discard_in_flight();
+      int unsigned waiting_pairs;
+      waiting_pairs = (fifo[SIDE_A].size() < fifo[SIDE_B].size()) ? fifo[SIDE_A].size() : fifo[SIDE_B].size();
+      discarded_entries = fifo[SIDE_A].size() + fifo[SIDE_B].size();
+      discarded_pairs = (align_lost ? 0 : waiting_pairs) + int'(al_out.valid && al_out.pair) +
+          int'(cmp_stage.valid && cmp_stage.pair) + int'(rec_out.valid && rec_out.pair);
       for (int s = 0; s < NUM_SIDES; s++) begin
         samp_valid[s]  = 0;
         line_accept[s] = '0;

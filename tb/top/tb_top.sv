@@ -1607,6 +1607,8 @@ module tb_top #(
   // ------------------------------------------------------------------------------------------------
   localparam int unsigned STRETCH_BUS_CYCLES = 2000;  // bus cycles both boards run after a run end
   localparam int unsigned POLL_GAP = 40;  // cycles between EVENTS reads in the stretch
+  int unsigned run_ends;  // run ends followed by a stretch
+  int unsigned pair_ends;  // of those, ends that discarded a pair in flight
 
   // every result register and EVENTS read (each matched to the model by the master); DUT values kept
   task automatic read_results(ref bit [31:0] values[$], ref bit [7:0] regs[$]);
@@ -1647,7 +1649,7 @@ module tb_top #(
   // events not yet set, so o_irq (compared with the model every cycle) shows any event the DUT sets; in the
   // second half it enables one set event at a time, so o_irq shows that event clearing. EVENTS is also read
   // every POLL_GAP cycles, and every result register is read at the start and at the end of the stretch.
-  task automatic stretch_after_end(string label);
+  task automatic stretch_after_end(string label, int unsigned stretch_cycles);
     bit     [          31:0] first         [$];
     bit     [          31:0] second        [$];
     bit     [           7:0] regs          [$];
@@ -1660,6 +1662,10 @@ module tb_top #(
     int                      hold_bit;
     longint                  hold_next;
     intent(model.state == MON_IDLE && !model.is_armed(), {"stretch after the run end: ", label});
+    run_ends++;
+    if (model.discarded_pairs > 0) pair_ends++;
+    $display("%s: the run end discarded %0d aligner entries and %0d pairs in flight", label,
+             model.discarded_entries, model.discarded_pairs);
     events_at_end = model.events;
     reg_write(REG_IRQ_ENABLE, 32'(~events_at_end));
     intent(last_exp == RESP_OKAY && !model.irq, "IRQ_ENABLE set to the events not yet set");
@@ -1674,16 +1680,16 @@ module tb_top #(
     slip_done  = 0;
     trig_done  = 0;
     hold_bit   = -1;
-    hold_next  = STRETCH_BUS_CYCLES / 2;
-    while (board_a.cur_index() < start_index + STRETCH_BUS_CYCLES) begin
+    hold_next  = stretch_cycles / 2;
+    while (board_a.cur_index() < start_index + stretch_cycles) begin
       longint done_index;
       done_index = board_a.cur_index() - start_index;
-      if (!trig_done && done_index >= 40) begin
+      if (!trig_done && done_index >= stretch_cycles / 50) begin
         trig_level = 1;
         trig_done  = 1;
       end
-      if (trig_done && done_index >= 50) trig_level = 0;
-      if (!stop_done && stop_cycle < 0 && done_index >= 100) begin
+      if (trig_done && done_index >= stretch_cycles / 40) trig_level = 0;
+      if (!stop_done && stop_cycle < 0 && done_index >= stretch_cycles / 20) begin
         board_b.stop_req = 1;
         stop_cycle = cyc;
       end
@@ -1692,7 +1698,7 @@ module tb_top #(
         board_b.stopped = 0;
         stop_done = 1;
       end
-      if (!slip_done && done_index >= 600) begin
+      if (!slip_done && done_index >= 3 * stretch_cycles / 10) begin
         board_a.pause_req = (MAX_SKEW + 2) * board_a.period;
         slip_done = 1;
       end
@@ -1717,7 +1723,7 @@ module tb_top #(
                     label,
                     regs[i],
                     second[i],
-                    STRETCH_BUS_CYCLES,
+                    stretch_cycles,
                     first[i]
                     ));
     intent(model.events == events_at_end, "model events frozen");
@@ -1790,49 +1796,58 @@ module tb_top #(
       intent(model_reg(REG_END_REASON) == expected && model.events[EV_CAPTURE_DONE], $sformatf(
              "%s: END_REASON %0d", label, model_reg(REG_END_REASON)));
       intent(model.events[EV_DIVERGED] && model_reg(REG_MISMATCH_COUNT) > 0, "B diverged before the end");
-      stretch_after_end(label);
+      stretch_after_end(label, STRETCH_BUS_CYCLES);
     end
     // DISARM before a trigger: the run ends without a capture; B starts to differ just before the end
-    for (int rep = 0; rep < 2; rep++) begin
-      run_t   run;
-      longint marker;
-      string  label;
-      label = $sformatf("DISARM before a trigger, %0d cycles after a B bus cycle", sweep + 4 * rep);
-      run   = default_run();
-      random_floats(run);
-      run.skew        = trng.range(-int'(MAX_SKEW), int'(MAX_SKEW));
-      run.phase       = (run.skew == 0) ? trng.range(1, 4) : run.period / 2 + trng.range(-1, 1);
-      run.trig_enable = 6'(1 << CAUSE_SOFTWARE);
-      run.irq_enable  = 9'h1FF;
-      $display("run %s: skew %0d phase %0d", label, run.skew, run.phase);
-      while (model.state != MON_IDLE) @(posedge clk);
-      if (model.pkt.size() > 0) wait_stream_done(20 * DEPTH * BEATS_PER_RECORD);
-      setup_board(board_a, run, run.offset_a, run.falling_a);
-      setup_board(board_b, run, run.offset_b, run.falling_b);
-      seq.start_mask      = START_MASK_STD;
-      seq.start_value     = START_VALUE_STD;
-      seq.marker          = -1;
-      sink.mode           = TREADY_RANDOM;
-      sink.ready_permille = run.tready_permille;
-      set_skew(run.skew, run.phase, run.period);
-      write_run_config(run);
-      model.reader_stalled = 0;
-      cmd(CMD_ARM);
-      intent(last_exp == RESP_OKAY, "ARM accepted by the model");
-      marker = (board_a.cur_index() > board_b.cur_index() ? board_a.cur_index() : board_b.cur_index()) + 3;
-      seq.marker = marker;
-      wait_bus_index(board_a, marker + 80, 100000);
-      for (int j = 0; j < 3000; j++) board_b.diverge_at[board_b.cur_index()+1+j] = DIV_BIT_STD;
-      wait_b_strobe(sweep + 4 * rep, 4 * MAX_PERIOD);
-      disarm_now();
-      while (model.state != MON_IDLE) @(posedge clk);
-      wait_until_idle(2000);
-      read_all_registers();
-      intent(model.trigger_cycle < 0 && model.pkt.size() == 0 && !model.events[EV_CAPTURE_DONE], {
-             label, ": no trigger, no capture"});
-      intent(model_reg(REG_PAIR_COUNT) > 50, "pairs counted before the DISARM");
-      stretch_after_end(label);
-    end
+    for (int rep = 0; rep < 2; rep++) disarm_armed_run(sweep + 4 * rep, STRETCH_BUS_CYCLES);
+    // until one run end has fallen on a pair in flight (formed, or waiting in both FIFOs): more DISARMs at
+    // other cycles, with a shorter stretch
+    for (int delay = 0; delay < 16 && pair_ends == 0; delay++)
+      disarm_armed_run(delay, STRETCH_BUS_CYCLES / 4);
+    intent(pair_ends > 0, "a run end fell on a pair in flight");
+    $display("after_end: %0d of %0d run ends discarded a pair in flight", pair_ends, run_ends);
+  endtask
+
+  // one ARM, then a DISARM before any trigger, a chosen number of cycles after a B bus cycle; the stretch
+  task automatic disarm_armed_run(int unsigned delay, int unsigned stretch_cycles);
+    run_t   run;
+    longint marker;
+    string  label;
+    label = $sformatf("DISARM before a trigger, %0d cycles after a B bus cycle", delay);
+    run   = default_run();
+    random_floats(run);
+    run.skew        = trng.range(-int'(MAX_SKEW), int'(MAX_SKEW));
+    run.phase       = (run.skew == 0) ? trng.range(1, 4) : run.period / 2 + trng.range(-1, 1);
+    run.trig_enable = 6'(1 << CAUSE_SOFTWARE);
+    run.irq_enable  = 9'h1FF;
+    $display("run %s: skew %0d phase %0d", label, run.skew, run.phase);
+    while (model.state != MON_IDLE) @(posedge clk);
+    if (model.pkt.size() > 0) wait_stream_done(20 * DEPTH * BEATS_PER_RECORD);
+    setup_board(board_a, run, run.offset_a, run.falling_a);
+    setup_board(board_b, run, run.offset_b, run.falling_b);
+    seq.start_mask      = START_MASK_STD;
+    seq.start_value     = START_VALUE_STD;
+    seq.marker          = -1;
+    sink.mode           = TREADY_RANDOM;
+    sink.ready_permille = run.tready_permille;
+    set_skew(run.skew, run.phase, run.period);
+    write_run_config(run);
+    model.reader_stalled = 0;
+    cmd(CMD_ARM);
+    intent(last_exp == RESP_OKAY, "ARM accepted by the model");
+    marker = (board_a.cur_index() > board_b.cur_index() ? board_a.cur_index() : board_b.cur_index()) + 3;
+    seq.marker = marker;
+    wait_bus_index(board_a, marker + 80, 100000);
+    for (int j = 0; j < 3000; j++) board_b.diverge_at[board_b.cur_index()+1+j] = DIV_BIT_STD;
+    wait_b_strobe(delay, 4 * MAX_PERIOD);
+    disarm_now();
+    while (model.state != MON_IDLE) @(posedge clk);
+    wait_until_idle(2000);
+    read_all_registers();
+    intent(model.trigger_cycle < 0 && model.pkt.size() == 0 && !model.events[EV_CAPTURE_DONE], {
+           label, ": no trigger, no capture"});
+    intent(model_reg(REG_PAIR_COUNT) > 50, "pairs counted before the DISARM");
+    stretch_after_end(label, stretch_cycles);
   endtask
 
   // ARM with MIN_PERIOD above MAX_PERIOD: SLVERR, the whole CMD write has no effect, the monitor stays
