@@ -3,6 +3,7 @@
 module ar_env
   import km_pkg::*;
   import ar_model_pkg::*;
+  import km_bench_pkg::*;
 #(
     parameter int unsigned WIDTH       = 32,
     parameter int unsigned FILTER_LEN  = 3,
@@ -92,65 +93,52 @@ module ar_env
   // ----------------------------------------------------------------------------------------------
   // Bench state
   // ----------------------------------------------------------------------------------------------
-  ar_model                model;
-  int unsigned            checks;
-  int unsigned            errors;
-  int unsigned            cycle;
-  bit                     checking;
-  longint unsigned        rng_state;
-  string                  test_name;
-  int unsigned            seed;
+  ar_model            model;
+  int unsigned        checks;
+  int unsigned        errors;
+  int unsigned        cycle;
+  bit                 checking;
+  km_xorshift         rng;
+  string              test_name;
+  int unsigned        seed;
   // expected channel state (model side)
-  bit                     exp_bvalid;
-  bit              [ 1:0] exp_bresp;
-  bit                     exp_rvalid;
-  bit              [31:0] exp_rdata;
-  bit              [ 1:0] exp_rresp;
-  bit                     got_aw;
-  bit                     got_w;
-  bit              [31:0] got_awaddr;
-  bit              [31:0] got_wdata;
-  bit              [ 3:0] got_wstrb;
+  bit                 exp_bvalid;
+  bit          [ 1:0] exp_bresp;
+  bit                 exp_rvalid;
+  bit          [31:0] exp_rdata;
+  bit          [ 1:0] exp_rresp;
+  bit                 got_aw;
+  bit                 got_w;
+  bit          [31:0] got_awaddr;
+  bit          [31:0] got_wdata;
+  bit          [ 3:0] got_wstrb;
   // handshake flags for the master (set at the edge, read at the falling edge)
-  bit                     aw_done;
-  bit                     w_done;
-  bit                     b_done;
-  bit                     ar_done;
-  bit                     r_done;
-  bit              [ 1:0] b_seen_resp;
-  bit              [31:0] r_seen_data;
-  bit              [ 1:0] r_seen_resp;
-  bit                     in_reset;
-  int unsigned            reset_count;
+  bit                 aw_done;
+  bit                 w_done;
+  bit                 b_done;
+  bit                 ar_done;
+  bit                 r_done;
+  bit          [ 1:0] b_seen_resp;
+  bit          [31:0] r_seen_data;
+  bit          [ 1:0] r_seen_resp;
+  bit                 in_reset;
+  int unsigned        reset_count;
   // timing knobs
-  int unsigned            ready_pct;
+  int unsigned        ready_pct;
   // results stimulus
-  mon_state_e             res_state;
-  bit                     res_busy;
-  bit                     res_hold;  // keep state and busy fixed (directed cases)
+  mon_state_e         res_state;
+  bit                 res_busy;
+  bit                 res_hold;  // keep state and busy fixed (directed cases)
   // coverage
-  int unsigned            cov_aw_first;
-  int unsigned            cov_w_first;
-  int unsigned            cov_together;
-  int unsigned            cov_slverr_w;
-  int unsigned            cov_slverr_r;
-  int unsigned            cov_pulses;
-  int unsigned            cov_read_write_same;
-
-  function automatic int unsigned rnd32();
-    rng_state ^= rng_state << 13;
-    rng_state ^= rng_state >> 7;
-    rng_state ^= rng_state << 17;
-    return rng_state[31:0];
-  endfunction
-
-  function automatic int unsigned urange(int unsigned low, int unsigned high);
-    return low + (rnd32() % (high - low + 1));
-  endfunction
-
-  function automatic bit chance(int unsigned percent);
-    return (rnd32() % 100) < percent;
-  endfunction
+  int unsigned        cov_aw_first;
+  int unsigned        cov_w_first;
+  int unsigned        cov_together;
+  int unsigned        cov_slverr_w;
+  int unsigned        cov_slverr_r;
+  int unsigned        cov_pulses;
+  int unsigned        cov_read_write_same;
+  int unsigned        cov_arm_pair_refused;
+  int unsigned        cov_arm_equal_accepted;
 
   function automatic void fail(string what);
     errors++;
@@ -261,17 +249,17 @@ module ar_env
   // ----------------------------------------------------------------------------------------------
   always @(negedge i_clk) begin
     results_t res;
-    for (int k = 0; k < $bits(results_t) / 32 + 1; k++) res = (res << 32) | results_t'(rnd32());
+    for (int k = 0; k < $bits(results_t) / 32 + 1; k++) res = (res << 32) | results_t'(rng.rnd32());
     if (!res_hold) begin
-      if (chance(5)) res_state = mon_state_e'(urange(0, 2));
-      if (chance(5)) res_busy = chance(40);
+      if (rng.chance(5)) res_state = mon_state_e'(rng.urange(0, 2));
+      if (rng.chance(5)) res_busy = rng.chance(40);
     end
     res.state = res_state;
     res.readout_busy = res_busy;
-    res.end_reason = end_reason_e'(urange(0, 4));
+    res.end_reason = end_reason_e'(rng.urange(0, 4));
     results = res;
-    bready = chance(ready_pct);
-    rready = chance(ready_pct);
+    bready = rng.chance(ready_pct);
+    rready = rng.chance(ready_pct);
   end
 
   task automatic do_reset(int unsigned cycles);
@@ -291,10 +279,10 @@ module ar_env
   task automatic write_reg(bit [31:0] addr, bit [31:0] data, bit [3:0] strb, int unsigned mode,
                            output bit [1:0] resp, input int abort_after = -1);
     int unsigned aw_delay, w_delay, guard;
-    aw_delay = urange(0, 3);
+    aw_delay = rng.urange(0, 3);
     w_delay  = aw_delay;
-    if (mode == 0) w_delay = aw_delay + urange(1, 4);
-    if (mode == 1) aw_delay = w_delay + urange(1, 4);
+    if (mode == 0) w_delay = aw_delay + rng.urange(1, 4);
+    if (mode == 1) aw_delay = w_delay + rng.urange(1, 4);
     @(negedge i_clk);
     aw_done = 0;
     w_done = 0;
@@ -307,12 +295,12 @@ module ar_env
         return;
       end
       if (abort_after >= 0 && guard == abort_after) begin
-        do_reset(urange(1, 3));
+        do_reset(rng.urange(1, 3));
         return;
       end
       awvalid = !aw_done && (aw_delay == 0);
       awaddr  = addr[AXIL_ADDR_W-1:0];
-      awprot  = rnd32();
+      awprot  = rng.rnd32();
       wvalid  = !w_done && (w_delay == 0);
       wdata   = data;
       wstrb   = strb;
@@ -329,15 +317,15 @@ module ar_env
     end
     awvalid = 0;
     wvalid  = 0;
-    awaddr  = rnd32();
-    wdata   = rnd32();
+    awaddr  = rng.rnd32();
+    wdata   = rng.rnd32();
     while (!b_done) begin
       if (in_reset) begin  // the other master reset the block: this transaction is gone
         while (in_reset) @(negedge i_clk);
         return;
       end
       if (abort_after >= 0 && guard == abort_after) begin
-        do_reset(urange(1, 3));
+        do_reset(rng.urange(1, 3));
         return;
       end
       @(negedge i_clk);
@@ -353,7 +341,7 @@ module ar_env
   task automatic read_reg(bit [31:0] addr, output bit [31:0] data, output bit [1:0] resp,
                           input int abort_after = -1);
     int unsigned delay, guard;
-    delay = urange(0, 3);
+    delay = rng.urange(0, 3);
     @(negedge i_clk);
     ar_done = 0;
     r_done = 0;
@@ -366,12 +354,12 @@ module ar_env
         return;
       end
       if (abort_after >= 0 && guard == abort_after) begin
-        do_reset(urange(1, 3));
+        do_reset(rng.urange(1, 3));
         return;
       end
       arvalid = delay == 0;
       araddr  = addr[AXIL_ADDR_W-1:0];
-      arprot  = rnd32();
+      arprot  = rng.rnd32();
       if (delay > 0) delay--;
       @(negedge i_clk);
       if (ar_done) arvalid = 0;
@@ -382,14 +370,14 @@ module ar_env
       end
     end
     arvalid = 0;
-    araddr  = rnd32();
+    araddr  = rng.rnd32();
     while (!r_done) begin
       if (in_reset) begin  // the other master reset the block: this transaction is gone
         while (in_reset) @(negedge i_clk);
         return;
       end
       if (abort_after >= 0 && guard == abort_after) begin
-        do_reset(urange(1, 3));
+        do_reset(rng.urange(1, 3));
         return;
       end
       @(negedge i_clk);
@@ -439,14 +427,14 @@ module ar_env
   // a random legal value for a register (range-checked fields stay inside their fields)
   function automatic bit [31:0] legal_value(int unsigned off);
     case (off)
-      REG_MIN_PERIOD, REG_MAX_PERIOD: return urange(2, MAX_PERIOD);
-      REG_PRE_TRIG: return urange(0, DEPTH - 1);
-      default: return rnd32();
+      REG_MIN_PERIOD, REG_MAX_PERIOD: return rng.urange(2, MAX_PERIOD);
+      REG_PRE_TRIG: return rng.urange(0, DEPTH - 1);
+      default: return rng.rnd32();
     endcase
   endfunction
 
   function automatic bit [31:0] any_addr(int unsigned off);
-    return off | urange(0, 3);  // the two low address bits are ignored
+    return off | rng.urange(0, 3);  // the two low address bits are ignored
   endfunction
 
   // ----------------------------------------------------------------------------------------------
@@ -501,7 +489,7 @@ module ar_env
     list.push_back(REG_IRQ_ENABLE);
     foreach (list[k]) begin
       value = legal_value(list[k]);
-      write_reg(any_addr(list[k]), value, 4'hF, urange(0, 2), resp);
+      write_reg(any_addr(list[k]), value, 4'hF, rng.urange(0, 2), resp);
       check(resp == RESP_OKAY, $sformatf("write %h to %h refused", value, list[k]));
       read_reg(list[k], data, resp);
       check(data == (value & model.field_mask(list[k])), $sformatf(
@@ -512,7 +500,7 @@ module ar_env
       foreach (list[k]) begin
         int unsigned off = list[k];
         bit [31:0] old_value, expected, bmask;
-        bit [3:0] strb = urange(0, 15);
+        bit [3:0] strb = rng.urange(0, 15);
         bit [1:0] wresp;
         bit legal;
         read_reg(off, old_value, resp);
@@ -522,7 +510,7 @@ module ar_env
         legal = 1;
         if (off == REG_MIN_PERIOD || off == REG_MAX_PERIOD) legal = expected >= 2 && expected <= MAX_PERIOD;
         if (off == REG_PRE_TRIG) legal = expected <= DEPTH - 1;
-        write_reg(any_addr(off), value, strb, urange(0, 2), wresp);
+        write_reg(any_addr(off), value, strb, rng.urange(0, 2), wresp);
         read_reg(off, data, resp);
         if (legal)
           check(wresp == RESP_OKAY && data == expected, $sformatf(
@@ -541,14 +529,14 @@ module ar_env
     hold_state(MON_IDLE, 0);
     unmapped_offsets(list);
     foreach (list[k]) begin
-      write_reg(list[k] | urange(0, 3), rnd32(), 4'hF, urange(0, 2), resp);
+      write_reg(list[k] | rng.urange(0, 3), rng.rnd32(), 4'hF, rng.urange(0, 2), resp);
       check(resp == RESP_SLVERR, $sformatf("write to unmapped %h: %b", list[k], resp));
-      read_reg(list[k] | urange(0, 3), data, resp);
+      read_reg(list[k] | rng.urange(0, 3), data, resp);
       check(resp == RESP_SLVERR && data == 0, $sformatf("read of unmapped %h: %h %b", list[k], data, resp));
     end
     ro_offsets(list);
     foreach (list[k]) begin
-      write_reg(any_addr(list[k]), rnd32(), 4'hF, urange(0, 2), resp);
+      write_reg(any_addr(list[k]), rng.rnd32(), 4'hF, rng.urange(0, 2), resp);
       check(resp == RESP_SLVERR, $sformatf("write to RO %h: %b", list[k], resp));
     end
     // range checks, with the legal limits accepted
@@ -556,7 +544,7 @@ module ar_env
       int unsigned off = k == 0 ? REG_MIN_PERIOD : REG_MAX_PERIOD;
       int unsigned bad[4] = '{0, 1, MAX_PERIOD + 1, (1 << PERIOD_W) - 1};
       foreach (bad[j]) begin
-        write_reg(off, bad[j], 4'hF, urange(0, 2), resp);
+        write_reg(off, bad[j], 4'hF, rng.urange(0, 2), resp);
         check(resp == RESP_SLVERR, $sformatf("%h = %0d accepted", off, bad[j]));
       end
       write_reg(off, 2, 4'hF, 2, resp);
@@ -575,13 +563,13 @@ module ar_env
     for (int s = 0; s < 2; s++) begin
       hold_state(s == 0 ? MON_ARMED : MON_TRIGGERED, 0);
       foreach (list[k]) begin
-        write_reg(any_addr(list[k]), legal_value(list[k]), 4'hF, urange(0, 2), resp);
+        write_reg(any_addr(list[k]), legal_value(list[k]), 4'hF, rng.urange(0, 2), resp);
         check(resp == RESP_SLVERR, $sformatf("CFG %h written while armed", list[k]));
         read_reg(list[k], data, resp);
       end
-      write_reg(REG_IRQ_ENABLE, rnd32(), 4'hF, 2, resp);
+      write_reg(REG_IRQ_ENABLE, rng.rnd32(), 4'hF, 2, resp);
       check(resp == RESP_OKAY, "IRQ_ENABLE refused while armed");
-      write_reg(REG_EVENTS, rnd32(), 4'hF, 0, resp);
+      write_reg(REG_EVENTS, rng.rnd32(), 4'hF, 0, resp);
       check(resp == RESP_OKAY, "EVENTS refused while armed");
       write_reg(REG_CMD, 1 << CMD_DISARM | 1 << CMD_SW_TRIGGER, 4'h1, 1, resp);
       check(resp == RESP_OKAY, "CMD DISARM refused while armed");
@@ -611,7 +599,7 @@ module ar_env
     int unsigned seen;
     hold_state(MON_IDLE, 0);
     for (int k = 0; k < 24; k++) begin
-      bit [31:0] value = rnd32() & 32'hF;
+      bit [31:0] value = rng.rnd32() & 32'hF;
       if (value[CMD_ARM] && value[CMD_DISARM]) value[CMD_DISARM] = 0;
       seen = 0;
       fork
@@ -639,41 +627,141 @@ module ar_env
         bit [31:0] addr, data;
         bit [3:0] strb;
         bit [1:0] resp;
-        int unsigned kind = urange(0, 9);
+        int unsigned kind = rng.urange(0, 9);
         int abort_after = -1;
         case (kind)
-          0, 1, 2, 3: addr = cfg_list[urange(0, cfg_list.size()-1)];
+          0, 1, 2, 3: addr = cfg_list[rng.urange(0, cfg_list.size()-1)];
           4: addr = REG_CMD;
           5: addr = REG_EVENTS;
           6: addr = REG_IRQ_ENABLE;
-          7: addr = ro_list[urange(0, ro_list.size()-1)];
-          8: addr = un_list[urange(0, un_list.size()-1)];
-          default: addr = cfg_list[urange(0, cfg_list.size()-1)];
+          7: addr = ro_list[rng.urange(0, ro_list.size()-1)];
+          8: addr = un_list[rng.urange(0, un_list.size()-1)];
+          default: addr = cfg_list[rng.urange(0, cfg_list.size()-1)];
         endcase
-        data = chance(70) ? legal_value(addr) : rnd32();
+        data = rng.chance(70) ? legal_value(addr) : rng.rnd32();
         if (addr inside {REG_MIN_PERIOD, REG_MAX_PERIOD}) data &= (1 << PERIOD_W) - 1;
         if (addr == REG_PRE_TRIG) data &= 32'hFFFF;
-        strb = chance(60) ? 4'hF : 4'(urange(1, 15));
-        if (addr == REG_CMD && chance(60)) strb = 4'h1;
-        if (with_reset && chance(4)) abort_after = urange(0, 6);
-        write_reg(any_addr(addr), data, strb, urange(0, 2), resp, abort_after);
-        if (chance(20)) repeat (urange(1, 5)) @(negedge i_clk);
+        strb = rng.chance(60) ? 4'hF : 4'(rng.urange(1, 15));
+        if (addr == REG_CMD && rng.chance(60)) strb = 4'h1;
+        if (with_reset && rng.chance(4)) abort_after = rng.urange(0, 6);
+        write_reg(any_addr(addr), data, strb, rng.urange(0, 2), resp, abort_after);
+        if (rng.chance(20)) repeat (rng.urange(1, 5)) @(negedge i_clk);
       end
       for (int n = 0; n < ops; n++) begin
         bit [31:0] addr, data;
         bit [1:0] resp;
-        int unsigned kind = urange(0, 9);
+        int unsigned kind = rng.urange(0, 9);
         int abort_after = -1;
-        if (kind < 4) addr = cfg_list[urange(0, cfg_list.size()-1)];
-        else if (kind < 8) addr = ro_list[urange(0, ro_list.size()-1)];
-        else if (kind == 8) addr = un_list[urange(0, un_list.size()-1)];
-        else addr = chance(50) ? REG_CMD : (chance(50) ? REG_EVENTS : REG_IRQ_ENABLE);
-        if (with_reset && chance(4)) abort_after = urange(0, 6);
+        if (kind < 4) addr = cfg_list[rng.urange(0, cfg_list.size()-1)];
+        else if (kind < 8) addr = ro_list[rng.urange(0, ro_list.size()-1)];
+        else if (kind == 8) addr = un_list[rng.urange(0, un_list.size()-1)];
+        else addr = rng.chance(50) ? REG_CMD : (rng.chance(50) ? REG_EVENTS : REG_IRQ_ENABLE);
+        if (with_reset && rng.chance(4)) abort_after = rng.urange(0, 6);
         if (!in_reset) read_reg(any_addr(addr), data, resp, abort_after);
         else @(negedge i_clk);
-        if (chance(20)) repeat (urange(1, 5)) @(negedge i_clk);
+        if (rng.chance(20)) repeat (rng.urange(1, 5)) @(negedge i_clk);
       end
     join
+  endtask
+
+  // ARM with MIN_PERIOD above MAX_PERIOD (Monitor control, Bad input): SLVERR and the whole CMD write has no
+  // effect; each register alone stays legal. The model checks the pulses every cycle; the expectations here
+  // are restated from the values read back.
+  task automatic write_period_pair(int unsigned min_value, int unsigned max_value);
+    bit [ 1:0] resp;
+    bit [31:0] data;
+    // order the writes so that each is accepted whatever the old pair was
+    write_reg(REG_MAX_PERIOD, max_value, 4'hF, rng.urange(0, 2), resp);
+    check(resp == RESP_OKAY, $sformatf("MAX_PERIOD = %0d refused", max_value));
+    write_reg(REG_MIN_PERIOD, min_value, 4'hF, rng.urange(0, 2), resp);
+    check(resp == RESP_OKAY, $sformatf("MIN_PERIOD = %0d refused", min_value));
+    read_reg(REG_MIN_PERIOD, data, resp);
+    check(data == min_value, $sformatf("MIN_PERIOD read %0d, expected %0d", data, min_value));
+    read_reg(REG_MAX_PERIOD, data, resp);
+    check(data == max_value, $sformatf("MAX_PERIOD read %0d, expected %0d", data, max_value));
+  endtask
+
+  task automatic arm_expect(bit [31:0] command, bit [3:0] strb, bit [1:0] expected, string what);
+    bit [1:0] resp;
+    int unsigned seen = 0;
+    fork
+      write_reg(REG_CMD, command, strb, rng.urange(0, 2), resp);
+      begin
+        repeat (40) begin
+          @(posedge i_clk);
+          if (cmd_arm || cmd_disarm || cmd_sw_trigger || cmd_clear_counters) seen++;
+        end
+      end
+    join
+    check(resp == expected, $sformatf("%s: CMD %b gave %b", what, command[3:0], resp));
+    if (expected == RESP_SLVERR) check(seen == 0, $sformatf("%s: refused CMD %b pulsed", what, command[3:0]));
+    else
+      check(seen == (command[3:0] != 0 && strb[0]), $sformatf(
+            "%s: CMD %b pulsed %0d cycles", what, command[3:0], seen));
+  endtask
+
+  task automatic test_arm_periods_directed();
+    hold_state(MON_IDLE, 0);
+    write_period_pair(100, 50);
+    arm_expect(1 << CMD_ARM, 4'h1, RESP_SLVERR, "MIN 100 > MAX 50");
+    arm_expect(1 << CMD_ARM | 1 << CMD_SW_TRIGGER | 1 << CMD_CLEAR_COUNTERS, 4'hF, RESP_SLVERR,
+               "MIN > MAX with SW_TRIGGER and CLEAR_COUNTERS");
+    cov_arm_pair_refused += 2;
+    // without ARM the pair does not matter
+    arm_expect(1 << CMD_CLEAR_COUNTERS | 1 << CMD_SW_TRIGGER, 4'h1, RESP_OKAY, "MIN > MAX without ARM");
+    arm_expect(1 << CMD_ARM, 4'hE, RESP_OKAY, "MIN > MAX, CMD byte 0 not written");
+    // the limits of the rule
+    write_period_pair(51, 50);
+    arm_expect(1 << CMD_ARM, 4'h1, RESP_SLVERR, "MIN = MAX + 1");
+    write_period_pair(MAX_PERIOD, 2);
+    arm_expect(1 << CMD_ARM, 4'h1, RESP_SLVERR, "MIN = MAX_PERIOD, MAX = 2");
+    cov_arm_pair_refused += 2;
+    write_period_pair(50, 50);
+    arm_expect(1 << CMD_ARM, 4'h1, RESP_OKAY, "MIN = MAX");
+    cov_arm_equal_accepted++;
+    // while armed the pair cannot change; ARM stays refused for being armed
+    hold_state(MON_ARMED, 0);
+    arm_expect(1 << CMD_ARM, 4'h1, RESP_SLVERR, "ARM while armed, legal pair");
+    hold_state(MON_IDLE, 0);
+    write_period_pair(2, MAX_PERIOD);
+    arm_expect(1 << CMD_ARM | 1 << CMD_CLEAR_COUNTERS, 4'h1, RESP_OKAY, "MIN 2, MAX MAX_PERIOD");
+    write_period_pair(8, MAX_PERIOD);
+  endtask
+
+  // random pairs near each other and random commands; the expected response from the pair read back
+  task automatic test_arm_periods_random(int unsigned ops);
+    bit [31:0] data, min_now, max_now;
+    bit [1:0] resp;
+    hold_state(MON_IDLE, 0);
+    for (int unsigned n = 0; n < ops; n++) begin
+      int unsigned kind = rng.urange(0, 9);
+      if (kind < 3 || kind == 9) begin
+        int unsigned base;
+        int unsigned value;
+        read_reg(kind == 9 ? REG_MIN_PERIOD : REG_MAX_PERIOD, data, resp);
+        base  = data;
+        value = base + rng.urange(0, 6);
+        value = (value < 5) ? 2 : value - 3;
+        if (value > MAX_PERIOD) value = MAX_PERIOD;
+        if (rng.chance(10)) value = rng.urange(2, MAX_PERIOD);
+        write_reg(kind == 9 ? REG_MAX_PERIOD : REG_MIN_PERIOD, value, 4'hF, rng.urange(0, 2), resp);
+        check(resp == RESP_OKAY, $sformatf("period write %0d refused in IDLE", value));
+      end else begin
+        bit [31:0] command = rng.rnd32() & 32'hF;
+        bit [ 3:0] strb = rng.chance(80) ? 4'h1 : 4'(rng.urange(0, 15));
+        bit [ 1:0] expected;
+        if (rng.chance(70)) command[CMD_ARM] = 1'b1;
+        if (command[CMD_ARM] && rng.chance(80)) command[CMD_DISARM] = 1'b0;
+        read_reg(REG_MIN_PERIOD, min_now, resp);
+        read_reg(REG_MAX_PERIOD, max_now, resp);
+        expected = RESP_OKAY;
+        if (strb[0] && command[CMD_ARM] && (command[CMD_DISARM] || min_now > max_now)) expected = RESP_SLVERR;
+        if (strb[0] && command[CMD_ARM] && !command[CMD_DISARM] && min_now > max_now) cov_arm_pair_refused++;
+        if (strb[0] && command[CMD_ARM] && !command[CMD_DISARM] && min_now == max_now)
+          cov_arm_equal_accepted++;
+        arm_expect(command, strb, expected, $sformatf("MIN %0d MAX %0d", min_now, max_now));
+      end
+    end
   endtask
 
   // reset in the middle of a write and of a read: nothing of them remains
@@ -686,8 +774,8 @@ module ar_env
     hold_state(MON_IDLE, 0);
     for (int k = 0; k < 16; k++) begin
       resets_before = reset_count;
-      value = rnd32();
-      write_reg(REG_DC_MASK, value, 4'hF, k % 3, resp, urange(0, 5));
+      value = rng.rnd32();
+      write_reg(REG_DC_MASK, value, 4'hF, k % 3, resp, rng.urange(0, 5));
       read_reg(REG_DC_MASK, data, resp);
       if (reset_count != resets_before) begin
         caught++;
@@ -695,16 +783,16 @@ module ar_env
       end else begin
         check(data == value, "DC_MASK write lost");
       end
-      write_reg(REG_POST_LEN, rnd32() & 32'hFFFF, 4'hF, 2, resp);
+      write_reg(REG_POST_LEN, rng.rnd32() & 32'hFFFF, 4'hF, 2, resp);
       resets_before = reset_count;
-      read_reg(REG_POST_LEN, data, resp, urange(0, 4));
+      read_reg(REG_POST_LEN, data, resp, rng.urange(0, 4));
       if (reset_count != resets_before) begin
         caught++;
         read_reg(REG_POST_LEN, data, resp);
         check(data == DEPTH / 2, $sformatf("POST_LEN %h after a reset in the read", data));
       end
       // a command caught by the reset gives no pulse after it
-      write_reg(REG_CMD, 1 << CMD_SW_TRIGGER, 4'h1, k % 3, resp, urange(0, 4));
+      write_reg(REG_CMD, 1 << CMD_SW_TRIGGER, 4'h1, k % 3, resp, rng.urange(0, 4));
     end
     check(caught >= 8, $sformatf("only %0d transactions were caught by a reset", caught));
   endtask
@@ -732,12 +820,12 @@ module ar_env
     res_busy = 0;
     in_reset = 0;
     o_finished = 0;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    if (!$value$plusargs("test=%s", test_name)) test_name = "all";
-    rng_state = 64'hBF58_476D_1CE4_E5B9 ^ (longint'(seed) << 21) ^ longint'(seed) ^ (longint'(AXIL_ADDR_W) << 44);
-    repeat (8) void'(rnd32());
-    ready_pct = urange(30, 100);
-    do_reset(urange(1, 3));
+    seed = seed_arg();
+    test_name = test_arg("all");
+    rng = new(
+        64'hBF58_476D_1CE4_E5B9 ^ (longint'(seed) << 21) ^ longint'(seed) ^ (longint'(AXIL_ADDR_W) << 44));
+    ready_pct = rng.urange(30, 100);
+    do_reset(rng.urange(1, 3));
     if (test_name == "all" || test_name == "directed") begin
       test_reset_values();
       test_readback();
@@ -746,10 +834,19 @@ module ar_env
     end
     if (test_name == "all" || test_name == "reset") test_reset_mid();
     if (test_name == "all" || test_name == "random") begin
-      ready_pct = urange(20, 100);
+      ready_pct = rng.urange(20, 100);
       test_random(1500, 0);
     end
     if (test_name == "all" || test_name == "reset") test_random(1000, 1);
+    if (test_name == "all" || test_name == "armperiods") begin
+      test_arm_periods_directed();
+      test_arm_periods_random(300);
+      check(cov_arm_pair_refused >= 10 && cov_arm_equal_accepted >= 2, $sformatf(
+            "coverage: ARM refused for the period pair %0d, accepted with MIN = MAX %0d",
+            cov_arm_pair_refused,
+            cov_arm_equal_accepted
+            ));
+    end
     repeat (10) @(negedge i_clk);
     if (test_name == "all" || test_name == "random") begin
       check(

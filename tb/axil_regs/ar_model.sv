@@ -244,6 +244,8 @@ package ar_model_pkg;
           bit [3:0] cmd = strb[0] ? data[3:0] : 4'b0;
           if (cmd[CMD_ARM] && cmd[CMD_DISARM]) return RESP_SLVERR;
           if (cmd[CMD_ARM] && (is_armed || res.readout_busy)) return RESP_SLVERR;
+          // each is legal alone, but with MIN_PERIOD above MAX_PERIOD no edge could be accepted
+          if (cmd[CMD_ARM] && cfg.min_period > cfg.max_period) return RESP_SLVERR;
           pulse_arm = cmd[CMD_ARM];
           pulse_disarm = cmd[CMD_DISARM];
           pulse_sw_trigger = cmd[CMD_SW_TRIGGER];

@@ -1,9 +1,11 @@
 // Unit bench for km_axil_regs: two instances (default parameters, and a small ring with a 10-bit address,
 // other limits and parameter values), each driven by its own AXI4-Lite master and checked against the model.
 module tb_axil_regs;
+  import km_bench_pkg::*;
+
   localparam int unsigned MAX_CYCLES = 300000;
 
-  logic        clk;
+  bit          clk;  // two-state, 0 from time 0: the first clock edge is the rising edge at half a period
   bit          finished_default;
   bit          finished_alt;
   int unsigned errors_default;
@@ -33,31 +35,19 @@ module tb_axil_regs;
       .o_checks  (checks_alt)
   );
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
+  km_bench_clock #(.WATCHDOG_CYCLES(MAX_CYCLES)) u_clock (.o_clk(clk));
 
   initial begin
     int unsigned cycles = 0;
     while (!(finished_default && finished_alt)) begin
       @(posedge clk);
       cycles++;
-      if (cycles > MAX_CYCLES) begin
-        $display("watchdog: %0d cycles", MAX_CYCLES);
-        $display("TEST FAILED");
-        $fatal(1, "watchdog expired");
-      end
     end
     $display("checks: %0d (default) + %0d (alternative parameters) in %0d cycles", checks_default,
              checks_alt, cycles);
-    if (errors_default == 0 && errors_alt == 0 && checks_default > 0 && checks_alt > 0) begin
-      $display("TEST PASSED");
-      $finish;
-    end else begin
-      $display("TEST FAILED");
-      $fatal(1, "%0d + %0d errors", errors_default, errors_alt);
-    end
+    // each instance must have checked something
+    finish_verdict(errors_default + errors_alt + (checks_default == 0) + (checks_alt == 0),
+                   checks_default + checks_alt);
   end
 
 endmodule

@@ -3,6 +3,7 @@
 module cs_env
   import km_pkg::*;
   import cs_model_pkg::*;
+  import km_bench_pkg::*;
 #(
     parameter int unsigned DEPTH = 256
 ) (
@@ -118,7 +119,7 @@ module cs_env
   int unsigned cycle;
   bit checking;  // a reset has been applied, the model is valid
   bit prev_rst_n;
-  longint unsigned rng_state;
+  km_xorshift rng;
   string test_name;
   int unsigned seed;
   mon_state_e mon_state;  // stand-in for the monitor: IDLE, ARMED, TRIGGERED
@@ -149,21 +150,6 @@ module cs_env
   int unsigned cov_reset_stream;
   int unsigned cov_wrap;
   bit scen_reset_done;
-
-  function automatic int unsigned rnd32();
-    rng_state ^= rng_state << 13;
-    rng_state ^= rng_state >> 7;
-    rng_state ^= rng_state << 17;
-    return rng_state[31:0];
-  endfunction
-
-  function automatic int unsigned urange(int unsigned low, int unsigned high);
-    return low + (rnd32() % (high - low + 1));
-  endfunction
-
-  function automatic bit chance(int unsigned percent);
-    return (rnd32() % 100) < percent;
-  endfunction
 
   function automatic void fail(string what);
     errors++;
@@ -409,13 +395,13 @@ module cs_env
     case (tready_mode)
       0: axis_tready = 1'b1;
       1: axis_tready = 1'b0;
-      default: axis_tready = chance(tready_pct);
+      default: axis_tready = rng.chance(tready_pct);
     endcase
   end
 
   function automatic bit [127:0] new_record();
     bit [127:0] rec;
-    for (int k = 0; k < 4; k++) rec[32*k+:32] = rnd32();
+    for (int k = 0; k < 4; k++) rec[32*k+:32] = rng.rnd32();
     rec[ID_LSB+:32] = next_id;
     next_id++;
     rec[TRIGGER_BIT] = 1'b0;  // the comparator never sets it
@@ -433,7 +419,7 @@ module cs_env
     trigger = want_trigger && mon_state == MON_ARMED && !want_disarm;
     timeout = want_timeout;
     rec_valid = want_record;
-    record = want_record ? new_record() : {4{rnd32()}};
+    record = want_record ? new_record() : {4{rng.rnd32()}};
   endtask
 
   task automatic idle(int unsigned cycles);
@@ -441,7 +427,7 @@ module cs_env
   endtask
 
   task automatic do_reset(int unsigned cycles);
-    repeat (cycles) tick(chance(30), chance(30), chance(30), chance(30), chance(30), 1);
+    repeat (cycles) tick(rng.chance(30), rng.chance(30), rng.chance(30), rng.chance(30), rng.chance(30), 1);
     model.pre_trig = pre_trig;
     model.post_len = post_len;
   endtask
@@ -489,11 +475,11 @@ module cs_env
     int unsigned guard = 0;
     bit ended_by_bench = 0;
     while (mon_state != MON_IDLE) begin
-      int unsigned gap = urange(sc.gap_lo, sc.gap_hi);
+      int unsigned gap = rng.urange(sc.gap_lo, sc.gap_hi);
       bit end_now = 0;
       for (int unsigned n = 0; n < gap && mon_state != MON_IDLE; n++) begin
         if (!ended_by_bench && (sc.end_mode == 2 || sc.end_mode == 3) && post_presented >= sc.end_after &&
-            !sc.end_with_record && chance(
+            !sc.end_with_record && rng.chance(
                 50
             )) begin
           tick(0, 0, sc.end_mode == 2, sc.end_mode == 3, 0, 0);
@@ -507,7 +493,7 @@ module cs_env
       if (sc.reset_beats >= 0 && !scen_reset_done && beats_sent >= sc.reset_beats) begin
         if (axis_tvalid) cov_reset_stream++;
         scen_reset_done = 1;
-        do_reset(urange(1, 3));
+        do_reset(rng.urange(1, 3));
         idle(3);
         return;
       end
@@ -537,11 +523,11 @@ module cs_env
     end
     while (readout_busy || axis_tvalid || (model.triggered && model.sent_idx < model.kept_q.size())) begin
       // stray records while idle must never be written
-      tick(0, 0, 0, chance(3), chance(5), 0);
+      tick(0, 0, 0, rng.chance(3), rng.chance(5), 0);
       if (sc.reset_beats >= 0 && !scen_reset_done && beats_sent >= sc.reset_beats) begin
         if (axis_tvalid) cov_reset_stream++;
         scen_reset_done = 1;
-        do_reset(urange(1, 3));
+        do_reset(rng.urange(1, 3));
         idle(3);
         return;
       end
@@ -571,21 +557,21 @@ module cs_env
     tready_mode = sc.tready;
     tready_pct = sc.tready_pct;
     scen_reset_done = 0;
-    idle(urange(1, 3));
+    idle(rng.urange(1, 3));
     tick(1, 0, 0, 0, 0, 0);
     if (sc.n_pre > DEPTH) cov_wrap++;
     // before the trigger
     if (!sc.trig_first) begin
       for (int unsigned r = 0; r < sc.n_pre; r++) begin
-        int unsigned gap = urange(sc.gap_lo, sc.gap_hi);
-        for (int unsigned n = 0; n < gap; n++) tick(0, 0, chance(sc.noise), 0, 0, 0);
-        tick(0, 0, chance(sc.noise), 0, 1, 0);
+        int unsigned gap = rng.urange(sc.gap_lo, sc.gap_hi);
+        for (int unsigned n = 0; n < gap; n++) tick(0, 0, rng.chance(sc.noise), 0, 0, 0);
+        tick(0, 0, rng.chance(sc.noise), 0, 1, 0);
       end
-      if (!sc.trig_with_record) idle(urange(1, 2));
+      if (!sc.trig_with_record) idle(rng.urange(1, 2));
     end
     if (sc.end_mode == 4) begin
       tick(0, 0, 0, 1, sc.trig_with_record, 0);
-      idle(urange(3, 8));
+      idle(rng.urange(3, 8));
       return;
     end
     tick(0, 1, sc.end_mode == 1, 0, sc.trig_with_record, 0);
@@ -608,9 +594,10 @@ module cs_env
       sc.pre_trig = values[v];
       // ring wrapped, exactly DEPTH records, and fewer records than PRE_TRIG
       for (int variant = 0; variant < 3; variant++) begin
-        sc.n_pre = variant == 0 ? DEPTH + urange(1, DEPTH) : (variant == 1 ? DEPTH : urange(0, values[v]));
-        sc.trig_with_record = chance(50);
-        sc.post_len = urange(1, 6);
+        sc.n_pre = variant == 0 ?
+            DEPTH + rng.urange(1, DEPTH) : (variant == 1 ? DEPTH : rng.urange(0, values[v]));
+        sc.trig_with_record = rng.chance(50);
+        sc.post_len = rng.urange(1, 6);
         sc.tready = 2;
         run_scenario(sc);
         check(cap_pre_count == ((sc.n_pre < sc.pre_trig) ? sc.n_pre : sc.pre_trig), $sformatf(
@@ -624,8 +611,8 @@ module cs_env
       scen_t sc = default_scen();
       sc.trig_first = 1;
       sc.trig_with_record = k[0];
-      sc.pre_trig = urange(0, DEPTH - 1);
-      sc.post_len = urange(1, DEPTH - 1);
+      sc.pre_trig = rng.urange(0, DEPTH - 1);
+      sc.post_len = rng.urange(1, DEPTH - 1);
       sc.gap_lo = 2;
       sc.gap_hi = 6;
       sc.tready = 0;
@@ -655,7 +642,7 @@ module cs_env
     for (int k = 0; k < 2; k++) begin
       scen_t sc = default_scen();
       sc.post_len = 0;
-      sc.pre_trig = urange(1, DEPTH - 1);
+      sc.pre_trig = rng.urange(1, DEPTH - 1);
       sc.trig_with_record = k[0];
       sc.tready = 2;
       run_scenario(sc);
@@ -666,7 +653,7 @@ module cs_env
   task automatic test_overflow();
     for (int k = 0; k < 3; k++) begin
       scen_t sc = default_scen();
-      sc.pre_trig = k == 0 ? 0 : (k == 1 ? DEPTH - 1 : urange(1, DEPTH - 2));
+      sc.pre_trig = k == 0 ? 0 : (k == 1 ? DEPTH - 1 : rng.urange(1, DEPTH - 2));
       sc.post_len = 3 * DEPTH;
       sc.n_pre = DEPTH + 5;
       sc.tready = 1;
@@ -698,13 +685,13 @@ module cs_env
     int unsigned expected_post;
     for (int k = 0; k < 8; k++) begin
       scen_t sc = default_scen();
-      sc.pre_trig = urange(0, DEPTH - 1);
-      sc.post_len = DEPTH + urange(0, DEPTH);
+      sc.pre_trig = rng.urange(0, DEPTH - 1);
+      sc.post_len = DEPTH + rng.urange(0, DEPTH);
       sc.end_mode = 1 + k % 4;
-      sc.end_after = urange(0, 5);
+      sc.end_after = rng.urange(0, 5);
       sc.end_with_record = k / 4;
-      sc.trig_with_record = chance(50);
-      sc.n_pre = urange(0, DEPTH + 2);
+      sc.trig_with_record = rng.chance(50);
+      sc.n_pre = rng.urange(0, DEPTH + 2);
       sc.gap_lo = 2;
       sc.gap_hi = 6;
       sc.tready = 2;
@@ -790,18 +777,18 @@ module cs_env
   task automatic test_reset();
     for (int k = 0; k < 4; k++) begin
       scen_t sc = default_scen();
-      sc.pre_trig = urange(DEPTH / 2, DEPTH - 1);
-      sc.post_len = urange(1, DEPTH);
+      sc.pre_trig = rng.urange(DEPTH / 2, DEPTH - 1);
+      sc.post_len = rng.urange(1, DEPTH);
       sc.n_pre = DEPTH;
       sc.tready = 2;
       sc.tready_pct = 30;
-      sc.reset_beats = urange(1, 4 * sc.pre_trig - 1);
+      sc.reset_beats = rng.urange(1, 4 * sc.pre_trig - 1);
       run_scenario(sc);
       check(!axis_tvalid && !readout_busy && !cap_triggered, "state after reset in the stream");
       // a clean capture after the reset
       sc = default_scen();
-      sc.pre_trig = urange(0, DEPTH - 1);
-      sc.post_len = urange(1, 3);
+      sc.pre_trig = rng.urange(0, DEPTH - 1);
+      sc.post_len = rng.urange(1, 3);
       sc.gap_lo = 5;
       sc.gap_hi = 8;
       sc.tready = 0;  // the readout keeps up: no overflow
@@ -813,21 +800,22 @@ module cs_env
   task automatic test_random(int unsigned runs);
     for (int r = 0; r < runs; r++) begin
       scen_t sc = default_scen();
-      int unsigned kind = urange(0, 9);
-      sc.pre_trig = chance(30) ? (chance(50) ? 0 : DEPTH - 1) : urange(0, DEPTH - 1);
-      sc.post_len = chance(10) ? 0 : (chance(30) ? urange(DEPTH, 3 * DEPTH) : urange(1, DEPTH));
-      sc.n_pre = chance(20) ? urange(0, 3) : urange(0, 2 * DEPTH);
-      sc.trig_first = chance(10);
-      sc.trig_with_record = chance(50);
+      int unsigned kind = rng.urange(0, 9);
+      sc.pre_trig = rng.chance(30) ? (rng.chance(50) ? 0 : DEPTH - 1) : rng.urange(0, DEPTH - 1);
+      sc.post_len = rng.chance(10) ?
+          0 : (rng.chance(30) ? rng.urange(DEPTH, 3 * DEPTH) : rng.urange(1, DEPTH));
+      sc.n_pre = rng.chance(20) ? rng.urange(0, 3) : rng.urange(0, 2 * DEPTH);
+      sc.trig_first = rng.chance(10);
+      sc.trig_with_record = rng.chance(50);
       sc.end_mode = kind < 6 ? 0 : kind - 5;
-      sc.end_after = urange(0, DEPTH);
-      sc.end_with_record = chance(50);
-      sc.gap_lo = urange(0, 8);
-      sc.gap_hi = sc.gap_lo + urange(0, 12);
-      sc.tready = chance(15) ? 1 : (chance(20) ? 0 : 2);
-      sc.tready_pct = urange(10, 100);
-      sc.reset_beats = chance(10) ? int'(urange(0, 40)) : -1;
-      sc.noise = chance(30) ? 2 : 0;
+      sc.end_after = rng.urange(0, DEPTH);
+      sc.end_with_record = rng.chance(50);
+      sc.gap_lo = rng.urange(0, 8);
+      sc.gap_hi = sc.gap_lo + rng.urange(0, 12);
+      sc.tready = rng.chance(15) ? 1 : (rng.chance(20) ? 0 : 2);
+      sc.tready_pct = rng.urange(10, 100);
+      sc.reset_beats = rng.chance(10) ? int'(rng.urange(0, 40)) : -1;
+      sc.noise = rng.chance(30) ? 2 : 0;
       run_scenario(sc);
     end
   endtask
@@ -845,14 +833,13 @@ module cs_env
     tready_mode = 2;
     tready_pct = 50;
     o_finished = 0;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
-    rng_state = 64'hD1B5_4A32_D192_ED03 ^ (longint'(seed) << 20) ^ longint'(seed) ^ (longint'(DEPTH) << 40);
-    repeat (8) void'(rnd32());
+    seed = seed_arg();
+    test_name = test_arg("random");
+    rng = new(64'hD1B5_4A32_D192_ED03 ^ (longint'(seed) << 20) ^ longint'(seed) ^ (longint'(DEPTH) << 40));
     pre_trig = DEPTH / 2;
     post_len = DEPTH / 2;
-    idle(urange(0, 3));
-    do_reset(urange(1, 3));
+    idle(rng.urange(0, 3));
+    do_reset(rng.urange(1, 3));
     case (test_name)
       "pretrig": test_pretrig();
       "first": test_first();

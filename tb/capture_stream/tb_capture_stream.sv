@@ -1,9 +1,11 @@
 // Unit bench for the capture ring (km_capture_ctrl, km_ram_1rw) and the stream readout (km_stream_out):
 // one ring of 256 records on the SRAM macro model and one of 8 records on the behavioural array, in parallel.
 module tb_capture_stream;
+  import km_bench_pkg::*;
+
   localparam int unsigned MAX_CYCLES = 400000;
 
-  logic        clk;
+  bit          clk;  // two-state, 0 from time 0: the first clock edge is the rising edge at half a period
   bit          finished_big;
   bit          finished_small;
   int unsigned errors_big;
@@ -29,30 +31,18 @@ module tb_capture_stream;
       .o_checks  (checks_small)
   );
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
+  km_bench_clock #(.WATCHDOG_CYCLES(MAX_CYCLES)) u_clock (.o_clk(clk));
 
   initial begin
     int unsigned cycles = 0;
     while (!(finished_big && finished_small)) begin
       @(posedge clk);
       cycles++;
-      if (cycles > MAX_CYCLES) begin
-        $display("watchdog: %0d cycles", MAX_CYCLES);
-        $display("TEST FAILED");
-        $fatal(1, "watchdog expired");
-      end
     end
     $display("checks: %0d (DEPTH 256) + %0d (DEPTH 8) in %0d cycles", checks_big, checks_small, cycles);
-    if (errors_big == 0 && errors_small == 0 && checks_big > 0 && checks_small > 0) begin
-      $display("TEST PASSED");
-      $finish;
-    end else begin
-      $display("TEST FAILED");
-      $fatal(1, "%0d + %0d errors", errors_big, errors_small);
-    end
+    // each instance must have checked something
+    finish_verdict(errors_big + errors_small + (checks_big == 0) + (checks_small == 0),
+                   checks_big + checks_small);
   end
 
 endmodule

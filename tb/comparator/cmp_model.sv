@@ -1,5 +1,6 @@
 // Reference model of the comparator, written from the specification (Comparator, Record format):
-// effective don't-care mask, mismatch and masked difference, two-stage record pipeline, counts, latch.
+// effective don't-care mask, mismatch and masked difference, two-stage record pipeline, counts, latch, and
+// the run end (Monitor control): while not armed no entry is taken and both stages are discarded.
 package cmp_model_pkg;
   import km_pkg::*;
 
@@ -102,8 +103,9 @@ package cmp_model_pkg;
       return (value == 32'hFFFF_FFFF) ? value : value + 1;
     endfunction
 
-    // One clock edge: inputs are the values of the cycle that ends at this edge.
-    function void step(bit rst_n, bit run_start, bit clear_counters, cmp_entry_t e);
+    // One clock edge: inputs are the values of the cycle that ends at this edge. A record presented in a cycle
+    // with armed low is not a record: it is not counted and does not reach the latch.
+    function void step(bit rst_n, bit run_start, bit armed, bit clear_counters, cmp_entry_t e);
       bit mis;
       bit [31:0] diff;
       bit [127:0] rec;
@@ -117,7 +119,7 @@ package cmp_model_pkg;
       if (run_start) begin
         clear_run();
       end else begin
-        if (s2_valid && s2_pair) begin
+        if (armed && s2_valid && s2_pair) begin
           pair_count = sat_inc(pair_count);
           if (s2_mis) begin
             mismatch_count = sat_inc(mismatch_count);
@@ -135,7 +137,12 @@ package cmp_model_pkg;
           mismatch_count = 0;
         end
       end
-      // pipeline advance
+      // pipeline advance; not armed: nothing taken, both stages emptied
+      if (!armed) begin
+        s1_valid = 0;
+        s2_valid = 0;
+        return;
+      end
       rec = make_record(e, mis, diff);
       s2_valid = s1_valid;
       s2_rec = s1_rec;

@@ -1,42 +1,44 @@
 // Unit bench for km_comparator: directed and random entries, masks and run control checked cycle by cycle
-// against an independent model of the specification (Comparator, Record format).
+// against an independent model of the specification (Comparator, Record format, Monitor control: run end).
 module tb_comparator;
   import km_pkg::*;
   import cmp_model_pkg::*;
+  import km_bench_pkg::*;
 
   localparam int unsigned WIDTH = 32;
   localparam int unsigned MAX_CYCLES = 200000;
 
-  logic                                clk;
-  logic                                rst_n;
-  logic                                run_start;
-  logic                                clear_counters;
-  logic [       WIDTH-1:0]             dc_mask;
-  logic [    NUM_COND-1:0][DATA_W-1:0] cond_qmask;
-  logic [    NUM_COND-1:0][DATA_W-1:0] cond_qvalue;
-  logic [    NUM_COND-1:0][DATA_W-1:0] cond_dcmask;
-  logic                                in_valid;
-  logic                                in_pair;
-  logic                                in_a_valid;
-  logic                                in_b_valid;
-  logic [       WIDTH-1:0]             in_a_data;
-  logic [       WIDTH-1:0]             in_b_data;
-  logic [     COUNT_W-1:0]             in_index;
-  logic [SKEW_FIELD_W-1:0]             in_skew;
-  logic [     DELTA_W-1:0]             in_delta;
-  logic                                in_viol_a;
-  logic                                in_viol_b;
-  logic                                in_lost_entry;
-  logic                                rec_valid;
-  logic [    RECORD_W-1:0]             record;
-  logic                                mismatch;
-  logic                                align_lost;
-  logic [     COUNT_W-1:0]             div_index;
-  logic [      DATA_W-1:0]             div_a;
-  logic [      DATA_W-1:0]             div_b;
-  logic [      DATA_W-1:0]             div_diff;
-  logic [     COUNT_W-1:0]             pair_count;
-  logic [     COUNT_W-1:0]             mismatch_count;
+  bit clk;  // two-state, 0 from time 0: the first clock edge is the rising edge at half a period
+  logic rst_n;
+  logic run_start;
+  logic armed;
+  logic clear_counters;
+  logic [WIDTH-1:0] dc_mask;
+  logic [NUM_COND-1:0][DATA_W-1:0] cond_qmask;
+  logic [NUM_COND-1:0][DATA_W-1:0] cond_qvalue;
+  logic [NUM_COND-1:0][DATA_W-1:0] cond_dcmask;
+  logic in_valid;
+  logic in_pair;
+  logic in_a_valid;
+  logic in_b_valid;
+  logic [WIDTH-1:0] in_a_data;
+  logic [WIDTH-1:0] in_b_data;
+  logic [COUNT_W-1:0] in_index;
+  logic [SKEW_FIELD_W-1:0] in_skew;
+  logic [DELTA_W-1:0] in_delta;
+  logic in_viol_a;
+  logic in_viol_b;
+  logic in_lost_entry;
+  logic rec_valid;
+  logic [RECORD_W-1:0] record;
+  logic mismatch;
+  logic align_lost;
+  logic [COUNT_W-1:0] div_index;
+  logic [DATA_W-1:0] div_a;
+  logic [DATA_W-1:0] div_b;
+  logic [DATA_W-1:0] div_diff;
+  logic [COUNT_W-1:0] pair_count;
+  logic [COUNT_W-1:0] mismatch_count;
 
   km_comparator #(
       .WIDTH(WIDTH)
@@ -44,6 +46,7 @@ module tb_comparator;
       .i_clk           (clk),
       .i_rst_n         (rst_n),
       .i_run_start     (run_start),
+      .i_armed         (armed),
       .i_clear_counters(clear_counters),
       .i_dc_mask       (dc_mask),
       .i_cond_qmask    (cond_qmask),
@@ -73,60 +76,38 @@ module tb_comparator;
       .o_mismatch_count(mismatch_count)
   );
 
-  cmp_model        model;
-  int unsigned     checks;
-  int unsigned     errors;
-  int unsigned     cycle;
-  bit              model_valid;
-  longint unsigned rng_state;
-  string           test_name;
-  int unsigned     seed;
+  cmp_model    model;
+  int unsigned checks;
+  int unsigned errors;
+  int unsigned cycle;
+  bit          model_valid;
+  km_xorshift  rng;
+  string       test_name;
+  int unsigned seed;
   // per-run stimulus state
-  int unsigned     pair_index;
-  int unsigned     a_index;
-  int unsigned     b_index;
-  bit              run_lost;
+  int unsigned pair_index;
+  int unsigned a_index;
+  int unsigned b_index;
+  bit          run_lost;
+  bit          run_armed;  // armed from the cycle after run_start to the run end
   // coverage of the required cases (each must be hit, else the run fails)
-  int unsigned     cov_mismatch;
-  int unsigned     cov_masked_diff;
-  int unsigned     cov_cond_hit;
-  int unsigned     cov_single;
-  int unsigned     cov_clear;
-  int unsigned     cov_reset;
-  int unsigned     cov_second_mis;
+  int unsigned cov_mismatch;
+  int unsigned cov_masked_diff;
+  int unsigned cov_cond_hit;
+  int unsigned cov_single;
+  int unsigned cov_clear;
+  int unsigned cov_reset;
+  int unsigned cov_second_mis;
+  int unsigned cov_end_in_flight;
+  int unsigned cov_end_last_record;
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
-
-  initial begin
-    repeat (MAX_CYCLES) @(posedge clk);
-    $display("watchdog: %0d cycles", MAX_CYCLES);
-    $display("TEST FAILED");
-    $fatal(1, "watchdog expired");
-  end
-
-  function automatic int unsigned rnd32();
-    rng_state ^= rng_state << 13;
-    rng_state ^= rng_state >> 7;
-    rng_state ^= rng_state << 17;
-    return rng_state[31:0];
-  endfunction
-
-  function automatic int unsigned urange(int unsigned low, int unsigned high);
-    return low + (rnd32() % (high - low + 1));
-  endfunction
-
-  function automatic bit chance(int unsigned percent);
-    return (rnd32() % 100) < percent;
-  endfunction
+  km_bench_clock #(.WATCHDOG_CYCLES(MAX_CYCLES)) u_clock (.o_clk(clk));
 
   // a sparse random word: a few set bits
   function automatic bit [31:0] sparse();
     bit [31:0] value = '0;
-    int unsigned bits = urange(1, 3);
-    for (int k = 0; k < bits; k++) value[urange(0, 31)] = 1'b1;
+    int unsigned bits = rng.urange(1, 3);
+    for (int k = 0; k < bits; k++) value[rng.urange(0, 31)] = 1'b1;
     return value;
   endfunction
 
@@ -188,11 +169,13 @@ module tb_comparator;
   // One cycle: check this cycle's outputs, drive this cycle's inputs, advance the model
   // ----------------------------------------------------------------------------------------------
   task automatic tick(cmp_entry_t entry, bit do_run_start, bit do_clear, bit reset_low);
+    bit armed_now = run_armed && !do_run_start && !reset_low;
     @(negedge clk);
     cycle++;
     check_outputs();
     rst_n = !reset_low;
     run_start = do_run_start;
+    armed = armed_now;
     clear_counters = do_clear;
     in_valid = entry.valid;
     in_pair = entry.pair;
@@ -212,36 +195,45 @@ module tb_comparator;
       cond_qvalue[k] = model.qvalue[k];
       cond_dcmask[k] = model.cdmask[k];
     end
-    model.step(!reset_low, do_run_start, do_clear, entry);
+    // not armed: no record leaves in this cycle, whatever the stages held
+    #1;
+    if (model_valid && !reset_low && !armed_now) begin
+      checks++;
+      if (rec_valid !== 1'b0) fail("o_rec_valid in a cycle with i_armed low");
+      if (model.s2_valid) cov_end_in_flight++;
+    end
+    model.step(!reset_low, do_run_start, armed_now, do_clear, entry);
     if (reset_low) model_valid = 1;
+    if (do_run_start) run_armed = 1;
+    if (reset_low) run_armed = 0;
   endtask
 
   // an idle cycle whose other entry fields are random (they must be ignored)
   function automatic cmp_entry_t idle_entry();
     cmp_entry_t entry;
     entry.valid = 0;
-    entry.pair = chance(50);
-    entry.a_valid = chance(50);
-    entry.b_valid = chance(50);
-    entry.a_data = rnd32();
-    entry.b_data = rnd32();
-    entry.index = rnd32();
-    entry.skew = rnd32();
-    entry.delta = rnd32();
-    entry.viol_a = chance(50);
-    entry.viol_b = chance(50);
-    entry.lost_entry = chance(50);
+    entry.pair = rng.chance(50);
+    entry.a_valid = rng.chance(50);
+    entry.b_valid = rng.chance(50);
+    entry.a_data = rng.rnd32();
+    entry.b_data = rng.rnd32();
+    entry.index = rng.rnd32();
+    entry.skew = rng.rnd32();
+    entry.delta = rng.rnd32();
+    entry.viol_a = rng.chance(50);
+    entry.viol_b = rng.chance(50);
+    entry.lost_entry = rng.chance(50);
     return entry;
   endfunction
 
   // A's pins: often built to satisfy one or more qualifiers
   function automatic bit [31:0] gen_a_data();
-    bit [31:0] data = rnd32();
+    bit [31:0] data = rng.rnd32();
     for (int k = 0; k < NUM_COND; k++) begin
-      if (chance(40)) data = (data & ~model.qmask[k]) | (model.qvalue[k] & model.qmask[k]);
+      if (rng.chance(40)) data = (data & ~model.qmask[k]) | (model.qvalue[k] & model.qmask[k]);
     end
-    if (chance(10)) data = 0;
-    if (chance(5)) data = '1;
+    if (rng.chance(10)) data = 0;
+    if (rng.chance(5)) data = '1;
     return data;
   endfunction
 
@@ -254,10 +246,10 @@ module tb_comparator;
     entry.a_data = a_data;
     entry.b_data = b_data;
     entry.index = pair_index;
-    entry.skew = rnd32();
-    entry.delta = chance(20) ? (chance(50) ? 16'h7FFF : 16'h8000) : rnd32();
-    entry.viol_a = chance(15);
-    entry.viol_b = chance(15);
+    entry.skew = rng.rnd32();
+    entry.delta = rng.chance(20) ? (rng.chance(50) ? 16'h7FFF : 16'h8000) : rng.rnd32();
+    entry.viol_a = rng.chance(15);
+    entry.viol_b = rng.chance(15);
     entry.lost_entry = 0;
     pair_index++;
     return entry;
@@ -267,12 +259,12 @@ module tb_comparator;
     bit [31:0] a_data = gen_a_data();
     bit [31:0] dcm = model.dont_care(a_data);
     bit [31:0] diff;
-    int unsigned kind = urange(0, 3);
+    int unsigned kind = rng.urange(0, 3);
     case (kind)
       0: diff = 0;
-      1: diff = rnd32() & dcm;  // masked difference (or none)
+      1: diff = rng.rnd32() & dcm;  // masked difference (or none)
       2: diff = sparse();
-      default: diff = rnd32();
+      default: diff = rng.rnd32();
     endcase
     for (int k = 0; k < NUM_COND; k++) begin
       if (model.qmask[k] != 0 && ((a_data & model.qmask[k]) == (model.qvalue[k] & model.qmask[k])) &&
@@ -289,15 +281,15 @@ module tb_comparator;
     entry.pair = 0;
     entry.a_valid = side_a;
     entry.b_valid = !side_a;
-    entry.a_data = side_a ? rnd32() : 0;
-    entry.b_data = side_a ? 0 : rnd32();
+    entry.a_data = side_a ? rng.rnd32() : 0;
+    entry.b_data = side_a ? 0 : rng.rnd32();
     entry.index = side_a ? a_index : b_index;
     if (side_a) a_index++;
     else b_index++;
-    entry.skew = rnd32();
+    entry.skew = rng.rnd32();
     entry.delta = 0;
-    entry.viol_a = side_a && chance(20);
-    entry.viol_b = !side_a && chance(20);
+    entry.viol_a = side_a && rng.chance(20);
+    entry.viol_b = !side_a && rng.chance(20);
     entry.lost_entry = 1;
     return entry;
   endfunction
@@ -314,26 +306,26 @@ module tb_comparator;
     end
     case (kind)
       0: ;  // all zero: every difference mismatches
-      1: model.dc_mask = chance(50) ? sparse() : rnd32();  // static mask only
+      1: model.dc_mask = rng.chance(50) ? sparse() : rng.rnd32();  // static mask only
       2: begin  // one conditional set
-        int unsigned k = urange(0, NUM_COND - 1);
+        int unsigned k = rng.urange(0, NUM_COND - 1);
         model.qmask[k]  = sparse();
-        model.qvalue[k] = rnd32();
-        model.cdmask[k] = rnd32();
+        model.qvalue[k] = rng.rnd32();
+        model.cdmask[k] = rng.rnd32();
       end
       3: begin  // a set with QMASK 0 always matches
-        int unsigned k = urange(0, NUM_COND - 1);
-        model.qvalue[k] = rnd32();
+        int unsigned k = rng.urange(0, NUM_COND - 1);
+        model.qvalue[k] = rng.rnd32();
         model.cdmask[k] = sparse();
       end
       default: begin  // everything, overlapping sets
         model.dc_mask = sparse();
         for (int k = 0; k < NUM_COND; k++) begin
-          model.qmask[k]  = chance(20) ? 0 : (chance(50) ? sparse() : rnd32() & rnd32());
-          model.qvalue[k] = rnd32();
-          model.cdmask[k] = chance(50) ? sparse() : rnd32() & rnd32();
+          model.qmask[k]  = rng.chance(20) ? 0 : (rng.chance(50) ? sparse() : rng.rnd32() & rng.rnd32());
+          model.qvalue[k] = rng.rnd32();
+          model.cdmask[k] = rng.chance(50) ? sparse() : rng.rnd32() & rng.rnd32();
         end
-        if (chance(50)) model.cdmask[1] = model.cdmask[0] | sparse();
+        if (rng.chance(50)) model.cdmask[1] = model.cdmask[0] | sparse();
       end
     endcase
   endfunction
@@ -348,11 +340,16 @@ module tb_comparator;
     run_lost = 0;
   endtask
 
+  // the run ends: i_armed low from the next tick on, until the next run_start
+  task automatic end_run();
+    run_armed = 0;
+  endtask
+
   task automatic do_reset(int unsigned cycles);
     repeat (cycles) begin
       cmp_entry_t junk = idle_entry();
-      junk.valid = chance(50);
-      tick(junk, chance(20), chance(20), 1);
+      junk.valid = rng.chance(50);
+      tick(junk, rng.chance(20), rng.chance(20), 1);
     end
     cov_reset++;
   endtask
@@ -362,10 +359,10 @@ module tb_comparator;
     for (int unsigned n = 0; n < cycles; n++) begin
       cmp_entry_t entry = idle_entry();
       bit clear = 0;
-      if (allow_loss && !run_lost && chance(1)) run_lost = 1;
-      if (chance(density)) entry = run_lost ? gen_single(chance(60)) : gen_random_pair();
+      if (allow_loss && !run_lost && rng.chance(1)) run_lost = 1;
+      if (rng.chance(density)) entry = run_lost ? gen_single(rng.chance(60)) : gen_random_pair();
       // CLEAR_COUNTERS only in a cycle with no record leaving (same-cycle order is not specified)
-      if (!model.s2_valid && chance(2)) begin
+      if (!model.s2_valid && rng.chance(2)) begin
         clear = 1;
         cov_clear++;
       end
@@ -445,31 +442,110 @@ module tb_comparator;
            "conditional sets: mismatches %0d div_index %0d diff %h", mismatch_count, div_index, div_diff));
   endtask
 
+  // ----------------------------------------------------------------------------------------------
+  // Run end (Monitor control): entries in flight when i_armed falls are discarded, the record leaving in the
+  // last armed cycle still counts, and nothing taken while not armed changes a result
+  // ----------------------------------------------------------------------------------------------
+  task automatic not_armed_traffic(int unsigned cycles, int unsigned density);
+    for (int unsigned n = 0; n < cycles; n++) begin
+      cmp_entry_t entry = idle_entry();
+      if (rng.chance(density)) entry = rng.chance(20) ? gen_single(rng.chance(50)) : gen_random_pair();
+      tick(entry, 0, 0, 0);
+    end
+  endtask
+
+  task automatic run_end_directed();
+    // case 1: P (match) leaves in the last armed cycle and counts; Y (mismatch, in stage 2) and X (mismatch,
+    // in stage 1) are discarded when i_armed falls: no mismatch, no latch
+    random_config(0);
+    start_run();
+    tick(idle_entry(), 0, 0, 0);
+    tick(gen_pair(32'h0000_1111, 32'h0000_1111), 0, 0, 0);  // P, presented in L-2
+    tick(gen_pair(32'h0000_2222, 32'h0000_2223), 0, 0, 0);  // Y, presented in L-1
+    tick(gen_pair(32'h0000_3333, 32'h0000_3373), 0, 0, 0);  // X, presented in L (the last armed cycle)
+    end_run();
+    for (int n = 0; n < 20; n++) tick(gen_pair(32'hFFFF_0000 | n, 32'h0000_FFFF), 0, 0, 0);
+    checks++;
+    if (pair_count !== 1 || mismatch_count !== 0)
+      fail($sformatf("run end: counts %0d/%0d, expected 1 pair 0 mismatches", pair_count, mismatch_count));
+    checks++;
+    if (div_index !== 0 || div_a !== 0 || div_b !== 0 || div_diff !== 0)
+      fail($sformatf("run end: first divergence latched from a discarded entry (a %h b %h)", div_a, div_b));
+    // case 2: a mismatching record leaving in the last armed cycle counts and is latched
+    random_config(0);
+    start_run();
+    tick(idle_entry(), 0, 0, 0);
+    tick(gen_pair(32'h0000_00A5, 32'h0000_00A4), 0, 0, 0);  // M, presented in L-2
+    tick(gen_pair(32'h0000_0001, 32'h0000_0001), 0, 0, 0);  // discarded
+    tick(idle_entry(), 0, 0, 0);  // L
+    end_run();
+    cov_end_last_record++;
+    for (int n = 0; n < 10; n++) tick(gen_pair(32'h1234_0000 | n, 32'h4321_0000), 0, 0, 0);
+    checks++;
+    if (pair_count !== 1 || mismatch_count !== 1 || div_index !== 0 || div_a !== 32'h0000_00A5 ||
+        div_b !== 32'h0000_00A4 || div_diff !== 32'h0000_0001)
+      fail($sformatf(
+           "run end: last armed record: counts %0d/%0d div %0d %h %h %h",
+           pair_count,
+           mismatch_count,
+           div_index,
+           div_a,
+           div_b,
+           div_diff
+           ));
+    // the next run starts clean: nothing of the discarded entries comes out
+    start_run();
+    repeat (4) tick(idle_entry(), 0, 0, 0);
+    checks++;
+    if (pair_count !== 0 || mismatch_count !== 0 || div_a !== 0)
+      fail("run end: the next run does not start from cleared results");
+  endtask
+
+  task automatic run_end_random(int unsigned runs);
+    for (int run = 0; run < int'(runs); run++) begin
+      random_config(run % 5 == 4 ? rng.urange(0, 4) : run % 5);
+      start_run();
+      random_traffic(rng.urange(10, 300), rng.urange(40, 95), 1);
+      // dense to the end, so that both stages hold entries when i_armed falls
+      random_traffic(rng.urange(1, 4), 100, 0);
+      end_run();
+      not_armed_traffic(rng.urange(1, 40), rng.urange(30, 100));
+      if (rng.chance(15)) do_reset(rng.urange(1, 3));
+    end
+  endtask
+
   initial begin
     model = new();
     model.reset_all();
+    run_armed = 0;
     checks = 0;
     errors = 0;
     cycle = 0;
     model_valid = 0;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    if (!$value$plusargs("test=%s", test_name)) test_name = "all";
-    rng_state = 64'h9E37_79B9_7F4A_7C15 ^ (longint'(seed) << 17) ^ longint'(seed);
-    repeat (8) void'(rnd32());
+    seed = seed_arg();
+    test_name = test_arg("all");
+    rng = new(64'h9E37_79B9_7F4A_7C15 ^ (longint'(seed) << 17) ^ longint'(seed));
     $display("tb_comparator: test %s seed %0d", test_name, seed);
     rst_n = 0;
-    do_reset(urange(2, 4));
+    do_reset(rng.urange(2, 4));
     if (test_name == "all" || test_name == "directed") directed();
     if (test_name == "all" || test_name == "random" || test_name == "reset") begin
       for (int run = 0; run < 60; run++) begin
-        random_config(run % 5 == 4 ? urange(0, 4) : run % 5);
+        random_config(run % 5 == 4 ? rng.urange(0, 4) : run % 5);
         start_run();
-        random_traffic(urange(100, 400), urange(20, 90), 1);
-        if (test_name != "random" && chance(50)) begin
-          random_traffic(urange(0, 30), 80, 0);
-          do_reset(urange(1, 3));
+        random_traffic(rng.urange(100, 400), rng.urange(20, 90), 1);
+        if (test_name != "random" && rng.chance(50)) begin
+          random_traffic(rng.urange(0, 30), 80, 0);
+          do_reset(rng.urange(1, 3));
         end
       end
+    end
+    if (test_name == "all" || test_name == "runend") begin
+      run_end_directed();
+      run_end_random(60);
+      checks++;
+      if (cov_end_in_flight < 20 || cov_end_last_record == 0)
+        fail($sformatf("coverage: run end with a record in flight %0d times", cov_end_in_flight));
     end
     repeat (5) tick(idle_entry(), 0, 0, 0);
     if (test_name == "all" || test_name == "random") begin
@@ -492,13 +568,8 @@ module tb_comparator;
     end
     $display("checks: %0d  mismatching records %0d  masked differences %0d  single-side %0d  resets %0d",
              checks, cov_mismatch, cov_masked_diff, cov_single, cov_reset);
-    if (errors == 0 && checks > 0) begin
-      $display("TEST PASSED");
-      $finish;
-    end else begin
-      $display("TEST FAILED");
-      $fatal(1, "%0d errors", errors);
-    end
+    $display("run ends with a record in stage 2: %0d", cov_end_in_flight);
+    finish_verdict(errors, checks);
   end
 
 endmodule

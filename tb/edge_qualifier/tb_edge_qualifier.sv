@@ -4,9 +4,9 @@
 module tb_edge_qualifier;
   import km_pkg::*;
   import eq_model_pkg::*;
+  import km_bench_pkg::*;
 
   localparam int unsigned MAX_PERIOD = 4096;
-  localparam int unsigned CLOCK_HALF = 5;
   localparam int unsigned WATCHDOG_CYCLES = 600000;
   localparam int unsigned MAX_ERRORS = 10;
   localparam int unsigned SAT_TOGGLE_CYCLES = 140000;
@@ -18,23 +18,23 @@ module tb_edge_qualifier;
     EXP_TIMEOUT
   } exp_event_e;
 
-  logic                clk;
-  logic                rst_n;
-  logic                run_start;
-  logic                armed;
-  logic                level;
-  logic                falling;
+  bit clk;  // two-state, 0 from time 0: the first clock edge is the rising edge at half a period
+  logic rst_n;
+  logic run_start;
+  logic armed;
+  logic level;
+  logic falling;
   logic [PERIOD_W-1:0] min_period;
   logic [PERIOD_W-1:0] max_period;
-  logic                clear_counters;
-  logic                accept;
-  logic                accept_viol;
-  logic                viol;
-  logic                timeout;
-  logic                locked;
-  logic [ COUNT_W-1:0] cycle_count;
+  logic clear_counters;
+  logic accept;
+  logic accept_viol;
+  logic viol;
+  logic timeout;
+  logic locked;
+  logic [COUNT_W-1:0] cycle_count;
   logic [VCOUNT_W-1:0] viol_count;
-  logic [ COUNT_W-1:0] timeout_cycles;
+  logic [COUNT_W-1:0] timeout_cycles;
 
   km_edge_qualifier #(
       .MAX_PERIOD(MAX_PERIOD)
@@ -82,23 +82,19 @@ module tb_edge_qualifier;
   // random level source
   bit              chunk_q            [$];
 
-  initial begin
-    clk = 1'b0;
-    forever #(CLOCK_HALF) clk = !clk;
-  end
-
-  initial begin
-    repeat (WATCHDOG_CYCLES) @(posedge clk);
-    $display("watchdog: %0d cycles without an end of test", WATCHDOG_CYCLES);
-    $display("TEST FAILED");
-    $fatal(1, "watchdog");
-  end
+  km_bench_clock #(.WATCHDOG_CYCLES(WATCHDOG_CYCLES)) u_clock (.o_clk(clk));
 
   task automatic fail(string message);
     errors++;
     $display("MISMATCH cycle %0d: %s", cycle, message);
-    if (errors >= MAX_ERRORS) finish_test();
   endtask
+
+  // the error limit ends the test from this one process (within the cycle of the last error), so the end of
+  // test is not compiled again at every check
+  initial begin
+    wait (errors >= MAX_ERRORS);
+    finish_test();
+  end
 
   task automatic finish_test();
     $display("checks: %0d (model), %0d (script events)", checks, script_checks);
@@ -111,13 +107,7 @@ module tb_edge_qualifier;
              model.cov_accept_falling);
     $display("cover: run_start-while-locked %0d clear-nonzero %0d viol-saturated %0d",
              model.cov_run_start_locked, model.cov_clear_nonzero, model.cov_viol_saturated);
-    if (errors == 0 && checks > 0) begin
-      $display("TEST PASSED");
-      $finish;
-    end else begin
-      $display("TEST FAILED");
-      $fatal(1, "%0d mismatches", errors);
-    end
+    finish_verdict(errors, checks);
   endtask
 
   task automatic require_cover(string name, longint unsigned value);
@@ -176,7 +166,32 @@ module tb_edge_qualifier;
   endtask
 
   // One core cycle: take the edge, step the model, apply the next inputs, check the outputs of the cycle.
+  // The tests call cycle_step from many places; the cycle itself runs in the one driver process below, so its
+  // checks are compiled once rather than at every call site.
+  bit step_pending = 1'b0;
+  bit req_rst_n;
+  bit req_run_start;
+  bit req_armed;
+  bit req_active;
+
   task automatic cycle_step(bit rst_n_next, bit run_start_next, bit armed_next, bit active_next);
+    req_rst_n = rst_n_next;
+    req_run_start = run_start_next;
+    req_armed = armed_next;
+    req_active = active_next;
+    step_pending = 1'b1;
+    wait (!step_pending);
+  endtask
+
+  initial begin
+    forever begin
+      wait (step_pending);
+      drive_cycle(req_rst_n, req_run_start, req_armed, req_active);
+      step_pending = 1'b0;
+    end
+  end
+
+  task automatic drive_cycle(bit rst_n_next, bit run_start_next, bit armed_next, bit active_next);
     @(posedge clk);
     cycle++;
     model.step(rst_n, run_start, armed, level, falling, min_period, max_period, clear_counters);
@@ -413,8 +428,8 @@ module tb_edge_qualifier;
   endtask
 
   initial begin
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    seed = seed_arg();
+    test_name = test_arg("random");
     void'($urandom(seed));
     $display("test %s seed %0d", test_name, seed);
     model = new();

@@ -4,11 +4,11 @@
 module tb_glitch_filter;
   import km_pkg::*;
   import gf_model_pkg::*;
+  import km_bench_pkg::*;
 
   localparam int unsigned NUM_DUTS = 3;
   localparam int unsigned PINS_SMALL = 5;
   localparam int unsigned PINS_WIDE = 33;  // one side: WIDTH data pins and the bus clock
-  localparam int unsigned CLOCK_HALF = 5;
   localparam int unsigned WATCHDOG_CYCLES = 400000;
   localparam int unsigned MAX_ERRORS = 10;
 
@@ -132,12 +132,12 @@ module tb_glitch_filter;
     endfunction
   endclass
 
-  logic                  clk;
-  logic                  rst_n;
+  bit clk;  // two-state, 0 from time 0: the first clock edge is the rising edge at half a period
+  logic rst_n;
   logic [PINS_SMALL-1:0] sample_len2;
   logic [PINS_SMALL-1:0] level_len2;
-  logic [ PINS_WIDE-1:0] sample_len3;
-  logic [ PINS_WIDE-1:0] level_len3;
+  logic [PINS_WIDE-1:0] sample_len3;
+  logic [PINS_WIDE-1:0] level_len3;
   logic [PINS_SMALL-1:0] sample_len8;
   logic [PINS_SMALL-1:0] level_len8;
 
@@ -187,33 +187,23 @@ module tb_glitch_filter;
   string test_name;
   int seed;
 
-  initial begin
-    clk = 1'b0;
-    forever #(CLOCK_HALF) clk = !clk;
-  end
-
-  initial begin
-    repeat (WATCHDOG_CYCLES) @(posedge clk);
-    $display("watchdog: %0d cycles without an end of test", WATCHDOG_CYCLES);
-    $display("TEST FAILED");
-    $fatal(1, "watchdog");
-  end
+  km_bench_clock #(.WATCHDOG_CYCLES(WATCHDOG_CYCLES)) u_clock (.o_clk(clk));
 
   task automatic fail(string message);
     errors++;
     $display("MISMATCH cycle %0d: %s", cycle, message);
-    if (errors >= MAX_ERRORS) finish_test();
   endtask
+
+  // the error limit ends the test from this one process (within the cycle of the last error), so the end of
+  // test is not compiled again at every check
+  initial begin
+    wait (errors >= MAX_ERRORS);
+    finish_test();
+  end
 
   task automatic finish_test();
     $display("checks: %0d (model), %0d (ideal delayed level)", checks, ideal_checks);
-    if (errors == 0 && checks > 0) begin
-      $display("TEST PASSED");
-      $finish;
-    end else begin
-      $display("TEST FAILED");
-      $fatal(1, "%0d mismatches", errors);
-    end
+    finish_verdict(errors, checks);
   endtask
 
   function automatic bit [63:0] dut_level(int dut);
@@ -231,8 +221,8 @@ module tb_glitch_filter;
     bit checking;
     bit ideal_valid;
     bit prev_rst_n;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    seed = seed_arg();
+    test_name = test_arg("random");
     void'($urandom(seed));
     case (test_name)
       "random": begin

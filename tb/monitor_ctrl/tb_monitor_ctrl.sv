@@ -3,39 +3,40 @@
 module tb_monitor_ctrl;
   import km_pkg::*;
   import mon_model_pkg::*;
+  import km_bench_pkg::*;
 
   localparam int unsigned MAX_CYCLES = 200000;
 
-  logic                         clk;
-  logic                         rst_n;
-  logic                         cmd_arm;
-  logic                         cmd_disarm;
-  logic                         cmd_sw_trigger;
-  logic        [NUM_CAUSES-1:0] trig_enable;
-  logic                         trig_ext;
-  logic                         rec_valid;
-  logic                         rec_mismatch;
-  logic                         rec_align_lost;
-  logic        [   COUNT_W-1:0] pair_count;
-  logic                         lost_event;
-  logic                         timeout_a;
-  logic                         timeout_b;
-  logic                         viol_a;
-  logic                         viol_b;
-  logic                         cap_done;
-  end_reason_e                  cap_end_reason;
-  logic        [NUM_EVENTS-1:0] events_clear;
-  logic        [NUM_EVENTS-1:0] irq_enable;
-  mon_state_e                   state;
-  logic                         run_start;
-  logic                         armed;
-  logic                         trigger_now;
-  logic                         trigger;
-  logic        [NUM_EVENTS-1:0] events;
-  logic                         irq;
-  logic        [NUM_CAUSES-1:0] trig_cause;
-  logic        [   COUNT_W-1:0] trig_index;
-  logic        [   STAMP_W-1:0] stamp;
+  bit clk;  // two-state, 0 from time 0: the first clock edge is the rising edge at half a period
+  logic rst_n;
+  logic cmd_arm;
+  logic cmd_disarm;
+  logic cmd_sw_trigger;
+  logic [NUM_CAUSES-1:0] trig_enable;
+  logic trig_ext;
+  logic rec_valid;
+  logic rec_mismatch;
+  logic rec_align_lost;
+  logic [COUNT_W-1:0] pair_count;
+  logic lost_event;
+  logic timeout_a;
+  logic timeout_b;
+  logic viol_a;
+  logic viol_b;
+  logic cap_done;
+  end_reason_e cap_end_reason;
+  logic [NUM_EVENTS-1:0] events_clear;
+  logic [NUM_EVENTS-1:0] irq_enable;
+  mon_state_e state;
+  logic run_start;
+  logic armed;
+  logic trigger_now;
+  logic trigger;
+  logic [NUM_EVENTS-1:0] events;
+  logic irq;
+  logic [NUM_CAUSES-1:0] trig_cause;
+  logic [COUNT_W-1:0] trig_index;
+  logic [STAMP_W-1:0] stamp;
 
   km_monitor_ctrl u_dut (
       .i_clk           (clk),
@@ -70,60 +71,35 @@ module tb_monitor_ctrl;
       .o_stamp         (stamp)
   );
 
-  mon_model                         model;
-  int unsigned                      checks;
-  int unsigned                      errors;
-  int unsigned                      cycle;
-  bit                               model_valid;
-  longint unsigned                  rng_state;
-  string                            test_name;
-  int unsigned                      seed;
+  mon_model                     model;
+  int unsigned                  checks;
+  int unsigned                  errors;
+  int unsigned                  cycle;
+  bit                           model_valid;
+  km_xorshift                   rng;
+  string                        test_name;
+  int unsigned                  seed;
   // levels the bench holds between cycles
-  bit              [NUM_CAUSES-1:0] cur_enable;
-  bit              [NUM_EVENTS-1:0] cur_irq_enable;
-  bit                               cur_ext;
-  bit              [          31:0] cur_pairs;
+  bit          [NUM_CAUSES-1:0] cur_enable;
+  bit          [NUM_EVENTS-1:0] cur_irq_enable;
+  bit                           cur_ext;
+  bit          [          31:0] cur_pairs;
   // random-traffic stand-in for the capture's end
-  int                               done_countdown;
-  end_reason_e                      done_reason;
-  bit                               run_lost;
+  int                           done_countdown;
+  end_reason_e                  done_reason;
+  bit                           run_lost;
   // coverage of the required cases
-  int unsigned                      cov_cause_alone       [NUM_CAUSES];
-  int unsigned                      cov_multi;
-  int unsigned                      cov_disarm_armed;
-  int unsigned                      cov_disarm_triggered;
-  int unsigned                      cov_disarm_with_cause;
-  int unsigned                      cov_set_clear;
-  int unsigned                      cov_irq;
-  int unsigned                      cov_arm_refused;
-  int unsigned                      cov_masked_cause;
+  int unsigned                  cov_cause_alone       [NUM_CAUSES];
+  int unsigned                  cov_multi;
+  int unsigned                  cov_disarm_armed;
+  int unsigned                  cov_disarm_triggered;
+  int unsigned                  cov_disarm_with_cause;
+  int unsigned                  cov_set_clear;
+  int unsigned                  cov_irq;
+  int unsigned                  cov_arm_refused;
+  int unsigned                  cov_masked_cause;
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
-
-  initial begin
-    repeat (MAX_CYCLES) @(posedge clk);
-    $display("watchdog: %0d cycles", MAX_CYCLES);
-    $display("TEST FAILED");
-    $fatal(1, "watchdog expired");
-  end
-
-  function automatic int unsigned rnd32();
-    rng_state ^= rng_state << 13;
-    rng_state ^= rng_state >> 7;
-    rng_state ^= rng_state << 17;
-    return rng_state[31:0];
-  endfunction
-
-  function automatic int unsigned urange(int unsigned low, int unsigned high);
-    return low + (rnd32() % (high - low + 1));
-  endfunction
-
-  function automatic bit chance(int unsigned percent);
-    return (rnd32() % 100) < percent;
-  endfunction
+  km_bench_clock #(.WATCHDOG_CYCLES(MAX_CYCLES)) u_clock (.o_clk(clk));
 
   function automatic void fail(string what);
     errors++;
@@ -256,11 +232,11 @@ module tb_monitor_ctrl;
         in.rec_align_lost = 1;
       end
       CAUSE_TIMEOUT: begin
-        if (chance(50)) in.timeout_a = 1;
+        if (rng.chance(50)) in.timeout_a = 1;
         else in.timeout_b = 1;
       end
       CAUSE_VIOLATION: begin
-        if (chance(50)) in.viol_a = 1;
+        if (rng.chance(50)) in.viol_a = 1;
         else in.viol_b = 1;
       end
       CAUSE_SOFTWARE: in.cmd_sw_trigger = 1;
@@ -285,7 +261,7 @@ module tb_monitor_ctrl;
       cur_enable = 1 << k;
       arm();
       quiet_cycles(2);
-      cur_pairs = rnd32();
+      cur_pairs = rng.rnd32();
       tick(with_cause(quiet(), k));
       check(trigger_now === 1'b1, $sformatf("cause %0d alone did not trigger", k));
       tick(quiet());
@@ -416,48 +392,49 @@ module tb_monitor_ctrl;
     for (int unsigned n = 0; n < cycles; n++) begin
       mon_in_t in = quiet();
       bit is_armed = model.state != MON_IDLE;
-      if (chance(3)) cur_irq_enable = rnd32();
-      if (chance(4)) cur_ext = !cur_ext;
+      if (rng.chance(3)) cur_irq_enable = rng.rnd32();
+      if (rng.chance(4)) cur_ext = !cur_ext;
       in.irq_enable = cur_irq_enable;
       in.trig_ext   = cur_ext;
-      if (chance(8)) in.events_clear = rnd32();
+      if (rng.chance(8)) in.events_clear = rng.rnd32();
       if (model.state == MON_IDLE) begin
-        if (chance(10)) cur_enable = chance(30) ? NUM_CAUSES'(1 << urange(0, NUM_CAUSES - 1)) : rnd32();
+        if (rng.chance(10))
+          cur_enable = rng.chance(30) ? NUM_CAUSES'(1 << rng.urange(0, NUM_CAUSES - 1)) : rng.rnd32();
         in.trig_enable = cur_enable;
-        if (chance(8)) begin
+        if (rng.chance(8)) begin
           in.cmd_arm = 1;
           run_lost = 0;
           done_countdown = -1;
         end
-        if (chance(3)) in.cmd_disarm = !in.cmd_arm;
-        if (chance(3)) in.cmd_sw_trigger = 1;
+        if (rng.chance(3)) in.cmd_disarm = !in.cmd_arm;
+        if (rng.chance(3)) in.cmd_sw_trigger = 1;
       end else begin
-        if (chance(2)) in.cmd_arm = 1;
-        if (chance(2)) in.cmd_disarm = !in.cmd_arm;
-        if (chance(3)) in.cmd_sw_trigger = 1;
-        if (chance(20)) begin
+        if (rng.chance(2)) in.cmd_arm = 1;
+        if (rng.chance(2)) in.cmd_disarm = !in.cmd_arm;
+        if (rng.chance(3)) in.cmd_sw_trigger = 1;
+        if (rng.chance(20)) begin
           in.rec_valid = 1;
           if (run_lost) in.rec_align_lost = 1;
-          else in.rec_mismatch = chance(15);
+          else in.rec_mismatch = rng.chance(15);
           if (!run_lost) cur_pairs++;
         end
-        if (!run_lost && chance(1)) begin
+        if (!run_lost && rng.chance(1)) begin
           run_lost = 1;
           in.lost_event = 1;
         end
-        in.timeout_a = chance(2);
-        in.timeout_b = chance(2);
-        in.viol_a = chance(3);
-        in.viol_b = chance(3);
-        if (chance(1)) cur_pairs = rnd32();
+        in.timeout_a = rng.chance(2);
+        in.timeout_b = rng.chance(2);
+        in.viol_a = rng.chance(3);
+        in.viol_b = rng.chance(3);
+        if (rng.chance(1)) cur_pairs = rng.rnd32();
         in.pair_count = cur_pairs;
         if (model.state == MON_TRIGGERED) begin
           if (done_countdown < 0) begin
-            done_countdown = urange(0, 25);
-            done_reason = chance(30) ? END_OVERFLOW : END_POST_LEN;
+            done_countdown = rng.urange(0, 25);
+            done_reason = rng.chance(30) ? END_OVERFLOW : END_POST_LEN;
           end
           if (in.cmd_disarm) begin
-            done_countdown = urange(0, 2);
+            done_countdown = rng.urange(0, 2);
             done_reason = END_DISARM;
           end
           if (done_countdown == 0) begin
@@ -469,7 +446,7 @@ module tb_monitor_ctrl;
           end
         end
       end
-      if (chance(reset_pct)) in.rst_n = 0;
+      if (rng.chance(reset_pct)) in.rst_n = 0;
       if (!in.rst_n) done_countdown = -1;
       tick(in);
     end
@@ -488,16 +465,15 @@ module tb_monitor_ctrl;
     cur_ext = 0;
     cur_pairs = 0;
     done_countdown = -1;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    if (!$value$plusargs("test=%s", test_name)) test_name = "all";
-    rng_state = 64'hA076_1D64_78BD_642F ^ (longint'(seed) << 23) ^ longint'(seed);
-    repeat (8) void'(rnd32());
+    seed = seed_arg();
+    test_name = test_arg("all");
+    rng = new(64'hA076_1D64_78BD_642F ^ (longint'(seed) << 23) ^ longint'(seed));
     $display("tb_monitor_ctrl: test %s seed %0d", test_name, seed);
     begin
       mon_in_t in = quiet();
       in.rst_n = 0;
       in.trig_ext = 1;  // must not count as an edge before the reset ends
-      repeat (urange(1, 3)) tick(in);
+      repeat (rng.urange(1, 3)) tick(in);
     end
     if (test_name == "all" || test_name == "directed") directed();
     if (test_name == "all" || test_name == "random") random_traffic(30000, 0);
@@ -522,13 +498,7 @@ module tb_monitor_ctrl;
     end
     $display("checks: %0d  multi-cause triggers %0d  disarms %0d/%0d  set-with-clear %0d", checks, cov_multi,
              cov_disarm_armed, cov_disarm_triggered, cov_set_clear);
-    if (errors == 0 && checks > 0) begin
-      $display("TEST PASSED");
-      $finish;
-    end else begin
-      $display("TEST FAILED");
-      $fatal(1, "%0d errors", errors);
-    end
+    finish_verdict(errors, checks);
   end
 
 endmodule

@@ -1,5 +1,7 @@
 // Reference model of the skew aligner, written from the specification (Skew aligner): start pattern, per-side
-// FIFOs, saturating skew counter, loss of alignment, pair / single-side pops and the registered output entry.
+// FIFOs, saturating skew counter, loss of alignment, pair / single-side pops and the registered output entry;
+// and the run end (Monitor control): while not armed nothing is pushed or popped, the FIFO entries are
+// discarded, and STARTED, ALIGN_LOST and SKEW hold.
 package al_model_pkg;
   import km_pkg::*;
 
@@ -54,6 +56,7 @@ package al_model_pkg;
     longint unsigned field_sat;
     longint unsigned skew_sat;
     longint unsigned max_occupancy;
+    longint unsigned ends_with_entries;  // run ends with entries left in a FIFO
 
     function new(int unsigned max_skew_arg, int unsigned width_arg);
       max_skew = max_skew_arg;
@@ -69,6 +72,7 @@ package al_model_pkg;
       field_sat = 0;
       skew_sat = 0;
       max_occupancy = 0;
+      ends_with_entries = 0;
     endfunction
 
     function void clear_run();
@@ -225,6 +229,11 @@ package al_model_pkg;
         if (skew > skew_max) skew_max = skew;
         if (!lost && fifo_a.size() > max_occupancy) max_occupancy = fifo_a.size();
         if (!lost && fifo_b.size() > max_occupancy) max_occupancy = fifo_b.size();
+      end else begin
+        // not armed: the run has ended; what is left in the FIFOs is discarded
+        if (fifo_a.size() > 0 || fifo_b.size() > 0) ends_with_entries++;
+        fifo_a.delete();
+        fifo_b.delete();
       end
       lost_event = lost && !was_lost;
     endfunction

@@ -1,13 +1,13 @@
 // Unit bench for km_skew_aligner: instances at MAX_SKEW 4, 1 and 7 (the latter with WIDTH 8) each fed by their
 // own scripted or random A/B bus-cycle streams and checked every cycle against the reference model; directed
 // runs also check the planned loss cycle on their own. Tests (+test=): skew, start, delta, skewsat, runstart,
-// random (default).
+// runend (runs end with entries in the FIFOs and bus cycles keep coming while not armed), random (default).
 module tb_skew_aligner;
   import km_pkg::*;
   import al_model_pkg::*;
+  import km_bench_pkg::*;
 
   localparam int unsigned NUM_DUTS = 3;
-  localparam int unsigned CLOCK_HALF = 5;
   localparam int unsigned WATCHDOG_CYCLES = 800000;
   localparam int unsigned MAX_ERRORS = 10;
   localparam int unsigned SKEW_0 = 4;
@@ -35,6 +35,7 @@ module tb_skew_aligner;
     al_event_t events_b[$];
     int loss_pos;  // position of the push that must lose alignment; -1 if not planned
     bit no_loss;  // the run must stay aligned to its end
+    bit gap_cycles;  // bus cycles keep arriving on both sides during the unarmed gap
     function new();
       gap = 2;
       len = 0;
@@ -42,6 +43,7 @@ module tb_skew_aligner;
       start_value = '0;
       loss_pos = -1;
       no_loss = 1'b0;
+      gap_cycles = 1'b0;
     endfunction
   endclass
 
@@ -107,6 +109,16 @@ module tb_skew_aligner;
           pos = -1;
           tracking = 1'b1;
         end
+        if (cur.gap_cycles) begin
+          inputs.a_valid = ($urandom_range(2) == 0);
+          inputs.a_data  = $urandom;
+          inputs.a_stamp = STAMP_W'($urandom);
+          inputs.a_viol  = ($urandom_range(3) == 0);
+          inputs.b_valid = ($urandom_range(2) == 0);
+          inputs.b_data  = $urandom;
+          inputs.b_stamp = STAMP_W'($urandom);
+          inputs.b_viol  = ($urandom_range(3) == 0);
+        end
         return;
       end
       if (phase == 1) begin
@@ -135,39 +147,39 @@ module tb_skew_aligner;
     endfunction
   endclass
 
-  logic                    clk;
-  logic                    rst_n;
-  logic                    run_start     [NUM_DUTS];
-  logic                    armed         [NUM_DUTS];
-  logic [      DATA_W-1:0] start_mask    [NUM_DUTS];
-  logic [      DATA_W-1:0] start_value   [NUM_DUTS];
-  logic                    in_a_valid    [NUM_DUTS];
-  logic [      DATA_W-1:0] in_a_data     [NUM_DUTS];
-  logic [     STAMP_W-1:0] in_a_stamp    [NUM_DUTS];
-  logic                    in_a_viol     [NUM_DUTS];
-  logic                    in_b_valid    [NUM_DUTS];
-  logic [      DATA_W-1:0] in_b_data     [NUM_DUTS];
-  logic [     STAMP_W-1:0] in_b_stamp    [NUM_DUTS];
-  logic                    in_b_viol     [NUM_DUTS];
-  logic                    out_valid     [NUM_DUTS];
-  logic                    out_pair      [NUM_DUTS];
-  logic                    out_a_valid   [NUM_DUTS];
-  logic                    out_b_valid   [NUM_DUTS];
-  logic [      DATA_W-1:0] out_a_data    [NUM_DUTS];
-  logic [      DATA_W-1:0] out_b_data    [NUM_DUTS];
-  logic [     COUNT_W-1:0] out_index     [NUM_DUTS];
-  logic [SKEW_FIELD_W-1:0] out_skew      [NUM_DUTS];
-  logic [     DELTA_W-1:0] out_delta     [NUM_DUTS];
-  logic                    out_viol_a    [NUM_DUTS];
-  logic                    out_viol_b    [NUM_DUTS];
-  logic                    out_lost_entry[NUM_DUTS];
-  logic                    out_started_a [NUM_DUTS];
-  logic                    out_started_b [NUM_DUTS];
-  logic                    out_lost      [NUM_DUTS];
-  logic                    out_lost_event[NUM_DUTS];
-  logic [      SKEW_W-1:0] out_skew_now  [NUM_DUTS];
-  logic [      SKEW_W-1:0] out_skew_min  [NUM_DUTS];
-  logic [      SKEW_W-1:0] out_skew_max  [NUM_DUTS];
+  bit clk;  // two-state, 0 from time 0: the first clock edge is the rising edge at half a period
+  logic rst_n;
+  logic run_start[NUM_DUTS];
+  logic armed[NUM_DUTS];
+  logic [DATA_W-1:0] start_mask[NUM_DUTS];
+  logic [DATA_W-1:0] start_value[NUM_DUTS];
+  logic in_a_valid[NUM_DUTS];
+  logic [DATA_W-1:0] in_a_data[NUM_DUTS];
+  logic [STAMP_W-1:0] in_a_stamp[NUM_DUTS];
+  logic in_a_viol[NUM_DUTS];
+  logic in_b_valid[NUM_DUTS];
+  logic [DATA_W-1:0] in_b_data[NUM_DUTS];
+  logic [STAMP_W-1:0] in_b_stamp[NUM_DUTS];
+  logic in_b_viol[NUM_DUTS];
+  logic out_valid[NUM_DUTS];
+  logic out_pair[NUM_DUTS];
+  logic out_a_valid[NUM_DUTS];
+  logic out_b_valid[NUM_DUTS];
+  logic [DATA_W-1:0] out_a_data[NUM_DUTS];
+  logic [DATA_W-1:0] out_b_data[NUM_DUTS];
+  logic [COUNT_W-1:0] out_index[NUM_DUTS];
+  logic [SKEW_FIELD_W-1:0] out_skew[NUM_DUTS];
+  logic [DELTA_W-1:0] out_delta[NUM_DUTS];
+  logic out_viol_a[NUM_DUTS];
+  logic out_viol_b[NUM_DUTS];
+  logic out_lost_entry[NUM_DUTS];
+  logic out_started_a[NUM_DUTS];
+  logic out_started_b[NUM_DUTS];
+  logic out_lost[NUM_DUTS];
+  logic out_lost_event[NUM_DUTS];
+  logic [SKEW_W-1:0] out_skew_now[NUM_DUTS];
+  logic [SKEW_W-1:0] out_skew_min[NUM_DUTS];
+  logic [SKEW_W-1:0] out_skew_max[NUM_DUTS];
 
   km_skew_aligner #(
       .WIDTH   (WIDTH_0),
@@ -303,23 +315,19 @@ module tb_skew_aligner;
   string           test_name;
   int              seed;
 
-  initial begin
-    clk = 1'b0;
-    forever #(CLOCK_HALF) clk = !clk;
-  end
-
-  initial begin
-    repeat (WATCHDOG_CYCLES) @(posedge clk);
-    $display("watchdog: %0d cycles without an end of test", WATCHDOG_CYCLES);
-    $display("TEST FAILED");
-    $fatal(1, "watchdog");
-  end
+  km_bench_clock #(.WATCHDOG_CYCLES(WATCHDOG_CYCLES)) u_clock (.o_clk(clk));
 
   task automatic fail(int dut, string message);
     errors++;
     $display("MISMATCH cycle %0d MAX_SKEW=%0d: %s", cycle, max_skews[dut], message);
-    if (errors >= MAX_ERRORS) finish_test();
   endtask
+
+  // the error limit ends the test from this one process (within the cycle of the last error), so the end of
+  // test is not compiled again at every check
+  initial begin
+    wait (errors >= MAX_ERRORS);
+    finish_test();
+  end
 
   task automatic finish_test();
     $display("checks: %0d (cycles), %0d (entries compared), %0d (planned loss cycles)", checks, entry_checks,
@@ -332,14 +340,10 @@ module tb_skew_aligner;
           "MAX_SKEW=%0d: delta saturated +%0d -%0d, skew field saturated %0d, skew counter saturated %0d",
           max_skews[dut], models[dut].delta_sat_pos, models[dut].delta_sat_neg, models[dut].field_sat,
           models[dut].skew_sat);
+      $display("MAX_SKEW=%0d: run ends with FIFO entries discarded %0d", max_skews[dut],
+               models[dut].ends_with_entries);
     end
-    if (errors == 0 && checks > 0) begin
-      $display("TEST PASSED");
-      $finish;
-    end else begin
-      $display("TEST FAILED");
-      $fatal(1, "%0d mismatches", errors);
-    end
+    finish_verdict(errors, checks);
   endtask
 
   function automatic bit [DATA_W-1:0] mask_of(int dut);
@@ -350,10 +354,15 @@ module tb_skew_aligner;
     al_model m = models[dut];
     bit [DATA_W-1:0] pin_mask = mask_of(dut);
     al_player player = players[dut];
-    // the output entry: a pop decided in an armed cycle, or nothing after the arm cycle and after reset
+    // the output entry: a pop decided in an armed cycle, or nothing after the arm cycle and after reset, and
+    // nothing after a cycle that was not armed (the run has ended: no pop)
     if (!prev_rst_n || prev_run_start[dut]) begin
       if (out_valid[dut] !== 1'b0) fail(dut, "o_valid after reset or arm cycle: stale entry");
-    end else if (prev_armed[dut]) begin
+    end else if (!prev_armed[dut]) begin
+      entry_checks++;
+      if (out_valid[dut] !== 1'b0)
+        fail(dut, "o_valid after a cycle that was not armed: popped after the run end");
+    end else begin
       entry_checks++;
       if (out_valid[dut] !== m.valid || out_pair[dut] !== m.pair || out_a_valid[dut] !== m.a_valid ||
           out_b_valid[dut] !== m.b_valid) begin
@@ -667,6 +676,24 @@ module tb_skew_aligner;
         player.runs.push_back(build_one_side(max_skew, 1'b0));
         player.runs.push_back(build_one_side(max_skew, 1'b1));
       end
+      "runend": begin
+        // runs cut while the leading side still has entries queued, then long unarmed gaps with bus cycles
+        repeat (40) begin
+          al_run run;
+          int unsigned period = $urandom_range(10, MIN_SPACING);
+          int unsigned lead = $urandom_range(max_skew, 1);
+          bit a_leads = 1'($urandom_range(1));
+          int unsigned phase = $urandom_range(1);
+          // a pause of one period loses alignment only at a lead of exactly MAX_SKEW
+          int pause_at = (lead == max_skew && $urandom_range(1) == 0) ? int'($urandom_range(8, 2)) : -1;
+          if ($urandom_range(2) == 0) run = build_random(40, 1'b1);
+          else run = build_lockstep($urandom_range(60, 10), period, a_leads, lead, phase, pause_at);
+          run.len = $urandom_range(run.len - 1, run.len / 3);
+          run.gap = $urandom_range(60, 3);
+          run.gap_cycles = 1'b1;
+          player.runs.push_back(run);
+        end
+      end
       "runstart": begin
         repeat (150) begin
           al_run run = build_random(30, 1'b1);
@@ -713,8 +740,8 @@ module tb_skew_aligner;
   initial begin
     bit all_done;
     bit with_reset;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    seed = seed_arg();
+    test_name = test_arg("random");
     void'($urandom(seed));
     $display("test %s seed %0d", test_name, seed);
     cycle = 0;
@@ -764,6 +791,9 @@ module tb_skew_aligner;
         fail(dut, "scenario not exercised: skew saturation");
       if (test_name == "skew" && models[dut].both_push == 0)
         fail(dut, "scenario not exercised: simultaneous");
+      if (test_name == "runend" && models[dut].ends_with_entries < 10)
+        fail(dut, $sformatf(
+             "scenario not exercised: only %0d run ends with FIFO entries", models[dut].ends_with_entries));
     end
     finish_test();
   end

@@ -4,25 +4,25 @@
 module tb_strobe_sampler;
   import km_pkg::*;
   import ss_model_pkg::*;
+  import km_bench_pkg::*;
 
   localparam int unsigned WIDTH = 32;
-  localparam int unsigned CLOCK_HALF = 5;
   localparam int unsigned WATCHDOG_CYCLES = 400000;
   localparam int unsigned MAX_ERRORS = 10;
 
-  logic                clk;
-  logic                rst_n;
-  logic                run_start;
-  logic                armed;
+  bit clk;  // two-state, 0 from time 0: the first clock edge is the rising edge at half a period
+  logic rst_n;
+  logic run_start;
+  logic armed;
   logic [OFFSET_W-1:0] offset;
-  logic                accept;
-  logic                accept_viol;
-  logic [   WIDTH-1:0] pins;
-  logic [ STAMP_W-1:0] stamp;
-  logic                cyc_valid;
-  logic [   WIDTH-1:0] cyc_data;
-  logic [ STAMP_W-1:0] cyc_stamp;
-  logic                cyc_viol;
+  logic accept;
+  logic accept_viol;
+  logic [WIDTH-1:0] pins;
+  logic [STAMP_W-1:0] stamp;
+  logic cyc_valid;
+  logic [WIDTH-1:0] cyc_data;
+  logic [STAMP_W-1:0] cyc_stamp;
+  logic cyc_viol;
 
   km_strobe_sampler #(
       .WIDTH(WIDTH)
@@ -55,35 +55,25 @@ module tb_strobe_sampler;
   int unsigned     next_offset;
   int unsigned     accept_gap;
 
-  initial begin
-    clk = 1'b0;
-    forever #(CLOCK_HALF) clk = !clk;
-  end
-
-  initial begin
-    repeat (WATCHDOG_CYCLES) @(posedge clk);
-    $display("watchdog: %0d cycles without an end of test", WATCHDOG_CYCLES);
-    $display("TEST FAILED");
-    $fatal(1, "watchdog");
-  end
+  km_bench_clock #(.WATCHDOG_CYCLES(WATCHDOG_CYCLES)) u_clock (.o_clk(clk));
 
   task automatic fail(string message);
     errors++;
     $display("MISMATCH cycle %0d: %s", cycle, message);
-    if (errors >= MAX_ERRORS) finish_test();
   endtask
+
+  // the error limit ends the test from this one process (within the cycle of the last error), so the end of
+  // test is not compiled again at every check
+  initial begin
+    wait (errors >= MAX_ERRORS);
+    finish_test();
+  end
 
   task automatic finish_test();
     $display("checks: %0d (cycles), %0d (bus cycles compared)", checks, data_checks);
     $display("strobes %0d, most pulses in flight %0d, accepts while not armed %0d", model.strobes,
              model.in_flight_max, unarmed_accepts);
-    if (errors == 0 && checks > 0) begin
-      $display("TEST PASSED");
-      $finish;
-    end else begin
-      $display("TEST FAILED");
-      $fatal(1, "%0d mismatches", errors);
-    end
+    finish_verdict(errors, checks);
   endtask
 
   task automatic check_outputs();
@@ -162,8 +152,8 @@ module tb_strobe_sampler;
   endtask
 
   initial begin
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    seed = seed_arg();
+    test_name = test_arg("random");
     void'($urandom(seed));
     $display("test %s seed %0d", test_name, seed);
     model = new();
