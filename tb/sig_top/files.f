@@ -1,0 +1,6 @@
+-f rtl/sig/files.f
+tb/common/km_bench_pkg.sv
+tb/sig_top/sig_ref_pkg.sv
+tb/sig_top/sig_tb_pkg.sv
+tb/sig_top/sig_env_pkg.sv
+tb/sig_top/tb_sig_top.sv
