@@ -1,5 +1,6 @@
 // Reference model of the monitor control, written from the specification (Monitor control): run state,
-// trigger causes and their latch, sticky events with set-over-clear, interrupt and strobe time.
+// trigger causes and their latch, sticky events with set-over-clear, interrupt and strobe time; from the run
+// end (the first IDLE cycle) a record or an aligner loss sets no DIVERGED or ALIGN_LOST event.
 package mon_model_pkg;
   import km_pkg::*;
 
@@ -79,8 +80,8 @@ package mon_model_pkg;
       end
       stamp = stamp + 1;
       ext_prev = in.trig_ext;
-      set_now[EV_DIVERGED] = in.rec_valid && in.rec_mismatch;
-      set_now[EV_ALIGN_LOST] = in.lost_event;
+      set_now[EV_DIVERGED] = state != MON_IDLE && in.rec_valid && in.rec_mismatch;
+      set_now[EV_ALIGN_LOST] = state != MON_IDLE && in.lost_event;
       set_now[EV_TIMEOUT_A] = in.timeout_a;
       set_now[EV_TIMEOUT_B] = in.timeout_b;
       set_now[EV_VIOL_A] = in.viol_a;

@@ -1,5 +1,6 @@
 // Unit bench for km_monitor_ctrl: directed cases and random traffic checked every cycle against an
 // independent model of the specification (Monitor control), from random initial state, with resets.
+// Test runend: records and aligner losses in IDLE cycles set no event; those of the last armed cycle do.
 module tb_monitor_ctrl;
   import km_pkg::*;
   import mon_model_pkg::*;
@@ -90,6 +91,7 @@ module tb_monitor_ctrl;
   bit                           run_lost;
   // coverage of the required cases
   int unsigned                  cov_cause_alone       [NUM_CAUSES];
+  int unsigned                  cov_idle_source;
   int unsigned                  cov_multi;
   int unsigned                  cov_disarm_armed;
   int unsigned                  cov_disarm_triggered;
@@ -388,7 +390,7 @@ module tb_monitor_ctrl;
   // ----------------------------------------------------------------------------------------------
   // Random traffic: sources only while armed and never in the arm cycle, the capture's end emulated
   // ----------------------------------------------------------------------------------------------
-  task automatic random_traffic(int unsigned cycles, int unsigned reset_pct);
+  task automatic random_traffic(int unsigned cycles, int unsigned reset_pct, bit idle_sources = 0);
     for (int unsigned n = 0; n < cycles; n++) begin
       mon_in_t in = quiet();
       bit is_armed = model.state != MON_IDLE;
@@ -408,6 +410,16 @@ module tb_monitor_ctrl;
         end
         if (rng.chance(3)) in.cmd_disarm = !in.cmd_arm;
         if (rng.chance(3)) in.cmd_sw_trigger = 1;
+        // after the run end: records still arriving and aligner losses must set no event
+        if (idle_sources) begin
+          if (rng.chance(30)) begin
+            in.rec_valid = 1;
+            if (rng.chance(50)) in.rec_mismatch = 1;
+            else in.rec_align_lost = 1;
+          end
+          in.lost_event = rng.chance(10);
+          if (in.rec_valid || in.lost_event) cov_idle_source++;
+        end
       end else begin
         if (rng.chance(2)) in.cmd_arm = 1;
         if (rng.chance(2)) in.cmd_disarm = !in.cmd_arm;
@@ -452,6 +464,70 @@ module tb_monitor_ctrl;
     end
   endtask
 
+  // The run end: a mismatching record in the capture's last cycle or in a DISARM cycle sets DIVERGED; records
+  // and losses from the first IDLE cycle on set nothing.
+  task automatic run_end_directed();
+    mon_in_t in;
+    // start from IDLE whatever the traffic before left
+    if (model.state == MON_ARMED) begin
+      in = quiet();
+      in.cmd_disarm = 1;
+      tick(in);
+    end
+    if (model.state == MON_TRIGGERED) finish_capture(END_DISARM);
+    cur_enable = 1 << CAUSE_SOFTWARE;
+    ext_low();
+    arm();
+    tick(with_cause(quiet(), CAUSE_SOFTWARE));
+    quiet_cycles(2);
+    in = quiet();
+    in.cap_done = 1;
+    in.cap_end_reason = END_POST_LEN;
+    in.rec_valid = 1;
+    in.rec_mismatch = 1;
+    tick(in);  // the last armed cycle
+    in = quiet();
+    in.lost_event = 1;
+    in.rec_valid = 1;
+    in.rec_align_lost = 1;
+    tick(in);  // the first IDLE cycle
+    check(state === MON_IDLE && events[EV_DIVERGED] === 1'b1,
+          "a mismatch in the last armed cycle did not set DIVERGED");
+    tick(quiet());
+    check(events[EV_ALIGN_LOST] === 1'b0, "a loss in the first IDLE cycle set ALIGN_LOST");
+    in = quiet();
+    in.events_clear = '1;
+    tick(in);
+    for (int n = 0; n < 8; n++) begin
+      in = quiet();
+      in.rec_valid = 1;
+      in.rec_mismatch = n[0];
+      in.rec_align_lost = !n[0];
+      in.lost_event = n[1];
+      tick(in);
+    end
+    tick(quiet());
+    check(events === '0, $sformatf("records or losses in IDLE set events %b", events));
+    // DISARM before a trigger: that cycle is still armed, the next one is not
+    cur_enable = 0;
+    arm();
+    quiet_cycles(2);
+    in = quiet();
+    in.cmd_disarm = 1;
+    in.rec_valid = 1;
+    in.rec_align_lost = 1;
+    in.lost_event = 1;
+    tick(in);
+    in = quiet();
+    in.rec_valid = 1;
+    in.rec_mismatch = 1;
+    tick(in);
+    tick(quiet());
+    check(state === MON_IDLE && events[EV_ALIGN_LOST] === 1'b1 && events[EV_DIVERGED] === 1'b0, $sformatf(
+          "DISARM cycle sources: state %0d events %b", state, events));
+    cur_enable = TRIG_ENABLE_RESET;
+  endtask
+
   initial begin
     rst_n = 1'b0;
     model = new();
@@ -478,6 +554,11 @@ module tb_monitor_ctrl;
     if (test_name == "all" || test_name == "directed") directed();
     if (test_name == "all" || test_name == "random") random_traffic(30000, 0);
     if (test_name == "all" || test_name == "reset") random_traffic(30000, 1);
+    if (test_name == "all" || test_name == "runend") begin
+      run_end_directed();
+      random_traffic(30000, 0, 1);
+      check(cov_idle_source > 1000, $sformatf("coverage: %0d IDLE cycles with a source", cov_idle_source));
+    end
     quiet_cycles(4);
     if (test_name == "random" || test_name == "all") begin
       for (int k = 0; k < NUM_CAUSES; k++)
