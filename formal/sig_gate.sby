@@ -5,6 +5,7 @@
 control_w4 w4 control
 control_w6 w6 control
 clock_w4   w4c clock
+clock_w6   w6c clock
 cover_w4   w4c cover_mode
 
 [options]
@@ -28,6 +29,7 @@ cover_mode: smtbmc yices
 w4:  read_slang -DSYNTHESIS -DKIND_HELPERS sig_pkg.sv sig_gate.sv sig_gate_props.sv --top sig_gate_props -G GATE_W=4
 w6:  read_slang -DSYNTHESIS -DKIND_HELPERS sig_pkg.sv sig_gate.sv sig_gate_props.sv --top sig_gate_props -G GATE_W=6
 w4c: read_slang -DSYNTHESIS -DKIND_HELPERS -DCLOCK_PROPS sig_pkg.sv sig_gate.sv sig_gate_props.sv --top sig_gate_props -G GATE_W=4
+w6c: read_slang -DSYNTHESIS -DKIND_HELPERS -DCLOCK_PROPS sig_pkg.sv sig_gate.sv sig_gate_props.sv --top sig_gate_props -G GATE_W=6
 prep -top sig_gate_props
 
 [files]

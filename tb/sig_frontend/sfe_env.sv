@@ -238,6 +238,11 @@ module sfe_env
   bit gate_cmd_cont;
   bit gate_cmd_stop;
   bit expect_zero;
+  sfe_out_t out_before;  // the outputs at the start of the cycle, before this cycle's inputs are driven
+  sfe_cfg_t cfg_driven;  // the configuration driven in the previous cycle
+  bit cfg_changed;
+  bit strict_registers;
+  longint unsigned n_cfg_comb;
   int unsigned gate_min_clock;  // the gate's MIN_CLOCK and MAX_GATE, changed only while it is not running
   longint unsigned gate_max;
 
@@ -247,7 +252,7 @@ module sfe_env
   task automatic fail(string message);
     errors++;
     $display("MISMATCH CHANNELS=%0d FILTER_LEN=%0d cycle %0d: %s", CHANNELS, FILTER_LEN, cycle, message);
-    if (errors >= MAX_ERRORS) begin
+    if (errors >= (strict_registers ? 10 * MAX_ERRORS : MAX_ERRORS)) begin
       $display("TEST FAILED");
       $fatal(1, "too many errors");
     end
@@ -342,6 +347,11 @@ module sfe_env
     sg_dec_t gate_dec;
     @(negedge i_clk);
     cycle++;
+    out_before.clk_edge = clk_edge;
+    out_before.start_edge = start_edge;
+    out_before.stop_edge = stop_edge;
+    out_before.qual = qual;
+    out_before.data = 32'(sample_data);
     if (expect_zero) begin
       check_value("o_clk_edge after reset", clk_edge, 0);
       check_value("o_start_edge after reset", start_edge, 0);
@@ -419,6 +429,37 @@ module sfe_env
     stop_from_start              = cfg.stop_from_start;
     sample_offset                = OFFSET_W'(cfg.offset);
     rst_n                        = rst_in;
+    // The outputs are registers: new pins and reset change nothing before the next edge. A configuration
+    // change is checked the same way only in the registers test (it changes configuration on purpose).
+    #1;
+    cfg_changed = (cfg != cfg_driven);
+    cfg_driven  = cfg;
+    if (checking && (!cfg_changed || strict_registers)) begin
+      bit held = (clk_edge == out_before.clk_edge) && (start_edge == out_before.start_edge)
+                 && (stop_edge == out_before.stop_edge) && (qual == out_before.qual)
+                 && (32'(sample_data) == out_before.data);
+      checks++;
+      if (!held) begin
+        if (cfg_changed) n_cfg_comb++;
+        fail($sformatf(
+             {
+               "outputs changed between clock edges%s: clk %0d->%0d start %0d->%0d stop %0d->%0d ",
+               "qual %0d->%0d data 0x%0h->0x%0h"
+             },
+             cfg_changed ? " on a configuration change" : "",
+             out_before.clk_edge,
+             clk_edge,
+             out_before.start_edge,
+             start_edge,
+             out_before.stop_edge,
+             stop_edge,
+             out_before.qual,
+             qual,
+             out_before.data,
+             sample_data
+             ));
+      end
+    end
     model.step(pin_word, rst_in, cfg);
     if (!rst_in) begin
       if (!checking) gate_model.reset();
@@ -586,6 +627,41 @@ module sfe_env
       fail($sformatf("only %0d edges offered in %0d cycles", n_offered, cycles_total));
   endtask
 
+  // The outputs are registers: a configuration change (one field at a time, while the pins move) must not
+  // change them before the next clock edge.
+  task automatic test_registers();
+    string field_names[5] = '{
+        "CLK_FALLING",
+        "START_FALLING",
+        "STOP_FALLING",
+        "STOP_FROM_START",
+        "SAMPLE_OFFSET"
+    };
+    ideal_on = 1'b0;
+    strict_registers = 1'b1;
+    pins_clean(30);
+    set_cfg(random_cfg());
+    run_cycles(40);
+    for (int field = 0; field < 5; field++) begin
+      longint unsigned errors_before = errors;
+      int changes = (field == 4) ? 40 : 16;
+      for (int round = 0; round < changes; round++) begin
+        sfe_cfg_t new_cfg = cfg;
+        case (field)
+          0: new_cfg.clk_falling = !cfg.clk_falling;
+          1: new_cfg.start_falling = !cfg.start_falling;
+          2: new_cfg.stop_falling = !cfg.stop_falling;
+          3: new_cfg.stop_from_start = !cfg.stop_from_start;
+          default: new_cfg.offset = ((cfg.offset + 9 + $urandom_range(14)) % 16) - 8;
+        endcase
+        set_cfg(new_cfg);
+        run_cycles($urandom_range(60, 30));
+      end
+      $display("configuration field %s: %0d changes, outputs changed between edges in %0d",
+               field_names[field], changes, errors - errors_before);
+    end
+  endtask
+
   initial begin
     string test_name;
     o_done = 1'b0;
@@ -607,6 +683,8 @@ module sfe_env
     gate_cmd_cont = 1'b0;
     gate_cmd_stop = 1'b0;
     expect_zero = 1'b0;
+    strict_registers = 1'b0;
+    n_cfg_comb = 0;
     gate_min_clock = 2 * FILTER_LEN;
     gate_max = (64'd1 << GATE_W) - 1;
     foreach (base_ring[idx]) base_ring[idx] = '0;
@@ -626,6 +704,7 @@ module sfe_env
       "offset": test_offset();
       "reset": test_reset();
       "bound": test_bound(20000);
+      "registers": test_registers();
       default: begin
         $display("unknown test %s", test_name);
         errors++;

@@ -103,6 +103,14 @@ module sg_env
     run_cont         = in.run_cont;
     stop_run         = in.stop_run;
     #1;
+    // the state, mode, gate and counters are registers: this cycle's inputs change nothing before the edge
+    if (tests.checking) begin
+      tests.check_value("o_state held until the edge", 64'(state), tests.obs_state);
+      tests.check_value("o_continuous held until the edge", 64'(continuous), 64'(tests.obs_cont));
+      tests.check_value("o_gate held until the edge", 64'(gate), 64'(tests.obs_gate));
+      tests.check_value("o_gate_len held until the edge", 64'(gate_len), tests.obs_len);
+      tests.check_value("o_clk_count held until the edge", 64'(clk_count), tests.obs_count);
+    end
     dec = tests.model.decide(in);
     tests.last_dec = dec;
     if (tests.checking) begin

@@ -37,6 +37,7 @@ module sl_env
   longint unsigned errors;
   longint unsigned checks;
   bit checking;
+  logic [CHANNELS-1:0][SIG_W-1:0] sig_before;  // the registers at the start of the cycle
 
   assign o_errors = errors;
   assign o_checks = checks;
@@ -84,10 +85,17 @@ module sl_env
                "channel %0d: expected 0x%04h, got 0x%04h", channel, model[channel], signature[channel]));
       end
     end
+    sig_before = signature;
     rst_n = rst_in;
     clear = clear_in;
     shift = shift_in;
-    data  = data_in[CHANNELS-1:0];
+    data = data_in[CHANNELS-1:0];
+    // the signatures are registers: this cycle's inputs change nothing before the edge
+    #1;
+    if (checking) begin
+      checks++;
+      if (signature !== sig_before) fail("o_signature changed between clock edges");
+    end
     for (int channel = 0; channel < int'(CHANNELS); channel++)
       model[channel] = rst_in ? sl_cycle(model[channel], clear_in, shift_in, data_in[channel]) : 16'h0000;
     if (!rst_in) checking = 1'b1;
