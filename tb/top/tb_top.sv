@@ -296,7 +296,8 @@ module tb_top #(
                       "ARM accepted while the previous packet was open");
       sink.new_packet();
     end
-    if (trace_on && model.state != prev_state) $display("trace %0d: model state %0d", cyc, model.state);
+    if (trace_on && model.state != prev_state)
+      $display("trace %0d: model state %0d, trigger cause 0x%02h", cyc, model.state, model.trig_cause);
     if (trace_on && d_a_clk && !prev_a_clk) $display("trace %0d: A clock pin rose at this edge", cyc);
     prev_a_clk = d_a_clk;
     prev_state = model.state;
@@ -870,6 +871,7 @@ module tb_top #(
         sink.ready_permille = 150;
         sink.mode = TREADY_RANDOM;
         wait_cycles(30);
+        for (int count = 0; count < 400 && sink.rec_index == 0; count++) @(posedge clk);
         intent(sink.rec_index > 0 && !sink.got_last, "readout draining");
         cmd(CMD_ARM);
         intent(last_exp == RESP_SLVERR, "ARM refused while the readout drains");
@@ -949,6 +951,21 @@ module tb_top #(
     end
   endtask
 
+  // The strobe offsets move B's strobes against A's by offset_b - offset_a samples. A lead or lag of the
+  // strobes beyond MAX_SKEW bus periods loses alignment before anything else happens, so the phase takes up
+  // what the offsets add beyond MAX_SKEW periods less a two-sample margin.
+  function automatic void keep_strobes_in_window(ref run_t run);
+    int sign;
+    int strobe_lag;
+    int limit;
+    sign = (run.skew > 0) ? 1 : ((run.skew < 0) ? -1 : 0);
+    strobe_lag = (sign == 0) ? int'(run.phase) : run.skew * int'(run.period) - sign * int'(run.phase);
+    strobe_lag += int'(run.offset_b) - int'(run.offset_a);
+    limit = int'(MAX_SKEW * run.period) - 2;
+    if (sign > 0 && strobe_lag > limit) run.phase += strobe_lag - limit;
+    if (sign < 0 && strobe_lag < -limit) run.phase += -limit - strobe_lag;
+  endfunction
+
   // B diverges at a chosen cycle; every skew, several strobe offsets
   task automatic test_diverge();
     int unsigned offsets[8][2] = '{
@@ -966,13 +983,14 @@ module tb_top #(
       int   pick;
       run = default_run();
       random_floats(run);
-      pick                 = (skew + int'(MAX_SKEW) + int'(seed)) % 8;
-      run.offset_a         = offsets[pick][0];
-      run.offset_b         = offsets[pick][1];
-      run.ring_max         = (run.offset_a < 6 && run.offset_b < 6) ? 2 : 0;
-      run.glitch_permille  = 60;
-      run.skew             = skew;
-      run.phase            = (skew == 0) ? trng.range(1, 4) : run.period / 2 + trng.range(-1, 1);
+      pick                = (skew + int'(MAX_SKEW) + int'(seed)) % 8;
+      run.offset_a        = offsets[pick][0];
+      run.offset_b        = offsets[pick][1];
+      run.ring_max        = (run.offset_a < 6 && run.offset_b < 6) ? 2 : 0;
+      run.glitch_permille = 60;
+      run.skew            = skew;
+      run.phase           = (skew == 0) ? trng.range(1, 4) : run.period / 2 + trng.range(-1, 1);
+      keep_strobes_in_window(run);
       run.div_count        = 4;
       run.div_first        = trng.range(5, 150);
       run.div_spacing      = trng.range(12, 30);
@@ -1032,6 +1050,8 @@ module tb_top #(
       run.sw_trigger_after = trng.range(run.div_count > 0 ? run.div_first + 8 : 20, 300);
       run.irq_enable       = trng.chance(500) ? 9'(1 << EV_DIVERGED) : 9'(trng.next());
       run.seq_check        = 1;
+      // a run that expects its divergence keeps the strobes in the window; the others may lose alignment
+      if (run.expect_div) keep_strobes_in_window(run);
       run_and_wait(run, $sformatf("random %0d", r));
     end
   endtask
@@ -1174,6 +1194,9 @@ module tb_top #(
     run.trig_enable = 6'(1 << CAUSE_EXTERNAL) | TRIG_ENABLE_RESET;
     set_skew(0, 2, 16);
     write_run_config(run);
+    // the boards' one start marker, as in every capture run: a narrow start field matches often otherwise
+    seq.start_mask = START_MASK_STD;
+    seq.start_value = START_VALUE_STD;
     trig_level = 0;
     wait_cycles(4);
     trig_on_perform = 1;
