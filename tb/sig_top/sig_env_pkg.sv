@@ -1335,11 +1335,17 @@ package sig_env_pkg;
         check_logical("throughput", 200);
       end
       rd(REG_CLK_COUNT, data);
-      $display({"TARGET sig_edges_at_filter_bound clock_period_cycles=%0d edges_in_windows=%0d taken=%0d ",
-                "read_clk_count=%0d"}, 2 * FILTER_LEN, tp_edges, tp_taken, data);
+      $write("TARGET sig_edges_at_filter_bound clock_period_cycles=%0d edges_in_windows=%0d", 2 * FILTER_LEN,
+             tp_edges);
+      $display(" taken=%0d not_taken=%0d last_clk_count=%0d", tp_taken, tp_edges - tp_taken, data);
     endtask
 
     task test_latency();
+      longint first_new, last_old;
+      // GATE_COUNT polled back to back, no back-pressure, a random 0/1-cycle gap so that the polls fall on
+      // both cycle parities over the three gates of each offset
+      axi.delay_max = 1;
+      axi.ready_pct = 100;
       wr(REG_IRQ_ENABLE, 32'(1 << EV_GATE_DONE));
       board.hold = board.period / 2;
       board.ctl_delay = board.period / 2 + 1;
@@ -1347,23 +1353,31 @@ package sig_env_pkg;
       board.ring_pct = 0;
       for (int d = -8; d <= 7; d++) begin
         wr(REG_INPUT_CFG, cfg_word(0, 0, 0, 0, 0, 0, d));
-        clear_events();
-        poll_first_new = -1;
-        poll_last_old  = -1;
-        rd(REG_GATE_COUNT, poll_old_value);
-        wr(REG_CMD, 32'(1 << CMD_RUN_SINGLE));
-        poll_on = 1;
-        while (model.state != GATE_HOLD || poll_first_new < 0) begin
-          bit [31:0] data;
-          rd(REG_GATE_COUNT, data);
-          if (cyc > watchdog_limit - 100) break;
+        first_new = -1;
+        last_old  = -100;
+        for (int rep = 0; rep < 3; rep++) begin
+          clear_events();
+          poll_first_new = -1;
+          poll_last_old  = -1;
+          rd(REG_GATE_COUNT, poll_old_value);
+          wr(REG_CMD, 32'(1 << CMD_RUN_SINGLE));
+          poll_on = 1;
+          while (model.state != GATE_HOLD || poll_first_new < 0) begin
+            bit [31:0] data;
+            rd(REG_GATE_COUNT, data);
+            if (cyc > watchdog_limit - 100) break;
+          end
+          poll_on = 0;
+          sig_log::check(poll_first_new >= 0, "GATE_COUNT polls: no read returned the new count");
+          if (first_new < 0 || poll_first_new - last_close_s < first_new)
+            first_new = poll_first_new - last_close_s;
+          if (poll_last_old - last_close_s > last_old) last_old = poll_last_old - last_close_s;
+          check_logical($sformatf("latency offset %0d", d), 0);
         end
-        poll_on = 0;
-        sig_log::check(poll_first_new >= 0 && poll_last_old - last_close_s < 2 + ((d > 0) ? d : 0),
+        sig_log::check(last_old < 2 + ((d > 0) ? d : 0),
                        "a GATE_COUNT read at or after the specification's latency returned the old count");
-        $display({"TARGET sig_stop_to_results_read offset=%0d first_new_read=%0d last_old_read=%0d ",
-                  "(cycles after S)"}, d, poll_first_new - last_close_s, poll_last_old - last_close_s);
-        check_logical($sformatf("latency offset %0d", d), 0);
+        $write("TARGET sig_stop_to_results_read offset=%0d earliest_read_with_new_count=%0d", d, first_new);
+        $display(" latest_read_with_old_count=%0d (cycles after S)", last_old);
       end
     endtask
 
@@ -1422,10 +1436,9 @@ package sig_env_pkg;
       longint unsigned glitch_inputs;
       glitch_inputs = 0;
       for (int b = 0; b < NUM_CTRL_IN + int'(CHANNELS); b++) if (board.glitches[b] > 0) glitch_inputs++;
-      $display(
-          {"TARGET sig_wrong_signatures=%0d checked=%0d gates=%0d glitches=%0d inputs_glitched=%0d/%0d ",
-           "max_glitch=%0d ringing_edges=%0d"}, sig_wrong, sig_checked, gates_checked, board.glitch_total,
-            glitch_inputs, NUM_CTRL_IN + CHANNELS, board.glitch_max, board.ring_total);
+      $write("TARGET sig_wrong_signatures=%0d checked=%0d gates=%0d", sig_wrong, sig_checked, gates_checked);
+      $display(" glitches=%0d inputs_glitched=%0d/%0d max_glitch=%0d ringing_edges=%0d", board.glitch_total,
+               glitch_inputs, NUM_CTRL_IN + CHANNELS, board.glitch_max, board.ring_total);
       if (logical_checked > 0)
         $display("TARGET sig_logical_signatures wrong=%0d checked=%0d", logical_wrong, logical_checked);
       for (int i = 0; i < 16; i++)
@@ -1440,8 +1453,8 @@ package sig_env_pkg;
                   lat_max[i] <= 4
               )
           );
-      $display({"latency: %0d gates measured on o_irq, %0d not measurable ",
-                "(o_irq already high or GATE_DONE disabled)"}, lat_count.sum(), lat_unmeasured);
+      $write("latency: %0d gates measured on o_irq, %0d not measurable", lat_count.sum(), lat_unmeasured);
+      $display(" (o_irq already high or GATE_DONE disabled)");
     endtask
 
     task run();
