@@ -180,7 +180,7 @@ module sfe_env
   gate_state_e                   gate_state;
   logic                          gate_take;
   logic                          gate_fast;
-  logic                          unused_gate;
+  logic                          gate_level;
   logic                          unused_continuous;
   logic                          unused_open;
   logic                          unused_close;
@@ -206,7 +206,7 @@ module sfe_env
       .i_stop_run   (stop_run),
       .o_state      (gate_state),
       .o_continuous (unused_continuous),
-      .o_gate       (unused_gate),
+      .o_gate       (gate_level),
       .o_open       (unused_open),
       .o_take       (gate_take),
       .o_close      (unused_close),
@@ -402,6 +402,7 @@ module sfe_env
     if (checking) begin
       gate_dec = gate_model.decide(gate_in);
       check_value("gate o_state", 32'(gate_state), gate_model.state);
+      check_value("gate o_gate", gate_level, gate_model.state == SG_OPEN);
       check_value("gate o_take", gate_take, gate_dec.take);
       check_value("gate o_fast", gate_fast, gate_dec.fast);
       if (clk_edge && gate_dec.in_window && gate_dec.qual_ok) n_offered++;
