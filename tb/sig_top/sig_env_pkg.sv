@@ -788,6 +788,7 @@ package sig_env_pkg;
       wr(REG_CMD, 32'(1 << CMD_STOP_RUN));
       wait_cycles(4);
       sig_log::check(model.state == GATE_IDLE, "STOP_RUN: IDLE");
+      rd(REG_STATUS, count);  // the latched mode after STOP_RUN (the model keeps it until the next RUN)
       // a second continuous run with separate START/STOP timed from the board's own sample counter
       board.timed = 1;
       board.gate_period = 1500;
@@ -1126,6 +1127,9 @@ package sig_env_pkg;
         rd(unmapped[i] + 2, data, RESP_SLVERR);  // the two low address bits are ignored
         wr(unmapped[i], 32'hFFFF_FFFF, RESP_SLVERR);
       end
+      // no byte written: still refused where the offset or the state refuses it
+      wr(32'h1C, 32'hFFFF_FFFF, RESP_SLVERR, 4'b0000);
+      wr(REG_ID, 32'hFFFF_FFFF, RESP_SLVERR, 4'b0000);
       // read-only registers
       wr(REG_ID, 32'h0, RESP_SLVERR);
       wr(REG_PARAMS, 32'h0, RESP_SLVERR);
@@ -1202,6 +1206,7 @@ package sig_env_pkg;
       wr(REG_REF_BASE + 4 * (CHANNELS - 1), 32'h1, RESP_SLVERR);
       wr(REG_CMD, 32'(1 << CMD_RUN_SINGLE), RESP_SLVERR);
       wr(REG_CMD, 32'(1 << CMD_RUN_CONT), RESP_SLVERR);
+      wr(REG_MIN_CLOCK, 32'h10, RESP_SLVERR, 4'b0000);
       wait_state(GATE_OPEN, 100000, "bad access: gate open");
       wr(REG_INPUT_CFG, 32'h10, RESP_SLVERR);
       wr(REG_MAX_GATE, 32'h10, RESP_SLVERR);
