@@ -87,6 +87,7 @@ package km_ref_pkg;
     // have been formed from both FIFOs (the bench reports them to show the end fell on work in flight)
     int unsigned discarded_entries;
     int unsigned discarded_pairs;
+    bit counted_at_end;  // a pair record left the comparator in the last armed cycle (and was counted)
 
     // ---- register file
     bit cfg_falling[NUM_SIDES];
@@ -199,6 +200,7 @@ package km_ref_pkg;
       reader_stalled = 0;
       discarded_entries = 0;
       discarded_pairs = 0;
+      counted_at_end = 0;
       cycle = 0;
       model_error = 0;
       model_error_msg = "";
@@ -566,6 +568,7 @@ package km_ref_pkg;
       bit                           rec_mismatch_now;
       bit          [NUM_EVENTS-1:0] ev_set;
       mon_state_e                   state_nxt;
+      bit                           last_record_pair;
 
       cycle++;
       if (!rst_n) begin
@@ -754,6 +757,7 @@ package km_ref_pkg;
 
       // ---------------- comparator: record of the current cycle, then the two stages ----------------
       // spec, Run end: from the first IDLE cycle the comparator counts and latches nothing
+      last_record_pair = armed && rec_out.valid && rec_out.pair;
       if (armed && rec_out.valid && rec_out.pair) begin
         pair_cnt = sat_inc32(pair_cnt);
         if (rec_out.mismatch) begin
@@ -846,7 +850,10 @@ package km_ref_pkg;
         events_set_now = '0;
       end
       // spec, Run end: entries left in the aligner FIFOs and the comparator stages are discarded
-      if (state_nxt == MON_IDLE && armed) discard_in_flight();
+      if (state_nxt == MON_IDLE && armed) begin
+        counted_at_end = last_record_pair;
+        discard_in_flight();
+      end
       state = state_nxt;
       update_irq();
       cmd_arm = 0;

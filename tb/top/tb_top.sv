@@ -1632,6 +1632,7 @@ module tb_top #(
   localparam int unsigned POLL_GAP = 40;  // cycles between EVENTS reads in the stretch
   int unsigned run_ends;  // run ends followed by a stretch
   int unsigned pair_ends;  // of those, ends that discarded a pair in flight
+  int unsigned last_cycle_ends;  // of those, ends with a pair record counted in the last armed cycle
 
   // every result register and EVENTS read (each matched to the model by the master); DUT values kept
   task automatic read_results(ref bit [31:0] values[$], ref bit [7:0] regs[$]);
@@ -1687,8 +1688,10 @@ module tb_top #(
     intent(model.state == MON_IDLE && !model.is_armed(), {"stretch after the run end: ", label});
     run_ends++;
     if (model.discarded_pairs > 0) pair_ends++;
-    $display("%s: the run end discarded %0d aligner entries and %0d pairs in flight", label,
-             model.discarded_entries, model.discarded_pairs);
+    $display("%s: the run end discarded %0d aligner entries and %0d pairs in flight%s", label,
+             model.discarded_entries, model.discarded_pairs,
+             model.counted_at_end ? "; a pair record left in the last armed cycle and counts" : "");
+    if (model.counted_at_end) last_cycle_ends++;
     events_at_end = model.events;
     reg_write(REG_IRQ_ENABLE, 32'(~events_at_end));
     intent(last_exp == RESP_OKAY && !model.irq, "IRQ_ENABLE set to the events not yet set");
@@ -1822,25 +1825,34 @@ module tb_top #(
       stretch_after_end(label, STRETCH_BUS_CYCLES);
     end
     // DISARM before a trigger: the run ends without a capture; B starts to differ just before the end
-    for (int rep = 0; rep < 2; rep++) disarm_armed_run(sweep + 4 * rep, STRETCH_BUS_CYCLES);
-    // until one run end has fallen on a pair in flight (formed, or waiting in both FIFOs): more DISARMs at
-    // other cycles, with a shorter stretch
-    for (int delay = 0; delay < 16 && pair_ends == 0; delay++)
-      disarm_armed_run(delay, STRETCH_BUS_CYCLES / 4);
+    for (int rep = 0; rep < 2; rep++) disarm_armed_run(sweep + 4 * rep, STRETCH_BUS_CYCLES, 0);
+    // until one run end has fallen on a pair in flight (formed, or waiting in both FIFOs) and one on a pair
+    // record leaving the comparator in the last armed cycle: more DISARMs, shorter stretches, with B one bus
+    // cycle behind (each pair then forms at B's push), at every cycle of a bus period after B's bus cycle
+    for (int delay = 0; delay < 16 && (pair_ends == 0 || last_cycle_ends == 0); delay++)
+      disarm_armed_run(delay, STRETCH_BUS_CYCLES / 4, 1);
     intent(pair_ends > 0, "a run end fell on a pair in flight");
-    $display("after_end: %0d of %0d run ends discarded a pair in flight", pair_ends, run_ends);
+    intent(last_cycle_ends > 0,
+           "a run end fell on a pair record leaving the comparator in the last armed cycle");
+    $display(
+        "after_end: %0d of %0d run ends discarded a pair in flight, %0d counted one in the last armed cycle",
+        pair_ends, run_ends, last_cycle_ends);
   endtask
 
   // one ARM, then a DISARM before any trigger, a chosen number of cycles after a B bus cycle; the stretch
-  task automatic disarm_armed_run(int unsigned delay, int unsigned stretch_cycles);
+  task automatic disarm_armed_run(int unsigned delay, int unsigned stretch_cycles, bit b_behind);
     run_t   run;
     longint marker;
     string  label;
     label = $sformatf("DISARM before a trigger, %0d cycles after a B bus cycle", delay);
     run   = default_run();
     random_floats(run);
-    run.skew        = trng.range(-int'(MAX_SKEW), int'(MAX_SKEW));
-    run.phase       = (run.skew == 0) ? trng.range(1, 4) : run.period / 2 + trng.range(-1, 1);
+    run.skew  = trng.range(-int'(MAX_SKEW), int'(MAX_SKEW));
+    run.phase = (run.skew == 0) ? trng.range(1, 4) : run.period / 2 + trng.range(-1, 1);
+    if (b_behind) begin
+      run.skew  = 1;
+      run.phase = 3;
+    end
     run.trig_enable = 6'(1 << CAUSE_SOFTWARE);
     run.irq_enable  = 9'h1FF;
     $display("run %s: skew %0d phase %0d", label, run.skew, run.phase);
