@@ -5,7 +5,9 @@ module tb_axil_regs;
 
   localparam int unsigned MAX_CYCLES = 300000;
 
-  bit          clk;  // two-state, 0 from time 0: the first clock edge is the rising edge at half a period
+  // two-state, 0 from time 0: the first clock edge is the rising edge at half a period
+  bit          clk;
+
   bit          finished_default;
   bit          finished_alt;
   int unsigned errors_default;

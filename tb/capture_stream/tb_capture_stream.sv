@@ -5,7 +5,9 @@ module tb_capture_stream;
 
   localparam int unsigned MAX_CYCLES = 400000;
 
-  bit          clk;  // two-state, 0 from time 0: the first clock edge is the rising edge at half a period
+  // two-state, 0 from time 0: the first clock edge is the rising edge at half a period
+  bit          clk;
+
   bit          finished_big;
   bit          finished_small;
   int unsigned errors_big;

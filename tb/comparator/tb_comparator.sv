@@ -8,37 +8,39 @@ module tb_comparator;
   localparam int unsigned WIDTH = 32;
   localparam int unsigned MAX_CYCLES = 200000;
 
-  bit clk;  // two-state, 0 from time 0: the first clock edge is the rising edge at half a period
-  logic rst_n;
-  logic run_start;
-  logic armed;
-  logic clear_counters;
-  logic [WIDTH-1:0] dc_mask;
-  logic [NUM_COND-1:0][DATA_W-1:0] cond_qmask;
-  logic [NUM_COND-1:0][DATA_W-1:0] cond_qvalue;
-  logic [NUM_COND-1:0][DATA_W-1:0] cond_dcmask;
-  logic in_valid;
-  logic in_pair;
-  logic in_a_valid;
-  logic in_b_valid;
-  logic [WIDTH-1:0] in_a_data;
-  logic [WIDTH-1:0] in_b_data;
-  logic [COUNT_W-1:0] in_index;
-  logic [SKEW_FIELD_W-1:0] in_skew;
-  logic [DELTA_W-1:0] in_delta;
-  logic in_viol_a;
-  logic in_viol_b;
-  logic in_lost_entry;
-  logic rec_valid;
-  logic [RECORD_W-1:0] record;
-  logic mismatch;
-  logic align_lost;
-  logic [COUNT_W-1:0] div_index;
-  logic [DATA_W-1:0] div_a;
-  logic [DATA_W-1:0] div_b;
-  logic [DATA_W-1:0] div_diff;
-  logic [COUNT_W-1:0] pair_count;
-  logic [COUNT_W-1:0] mismatch_count;
+  // two-state, 0 from time 0: the first clock edge is the rising edge at half a period
+  bit                                  clk;
+
+  logic                                rst_n;
+  logic                                run_start;
+  logic                                armed;
+  logic                                clear_counters;
+  logic [       WIDTH-1:0]             dc_mask;
+  logic [    NUM_COND-1:0][DATA_W-1:0] cond_qmask;
+  logic [    NUM_COND-1:0][DATA_W-1:0] cond_qvalue;
+  logic [    NUM_COND-1:0][DATA_W-1:0] cond_dcmask;
+  logic                                in_valid;
+  logic                                in_pair;
+  logic                                in_a_valid;
+  logic                                in_b_valid;
+  logic [       WIDTH-1:0]             in_a_data;
+  logic [       WIDTH-1:0]             in_b_data;
+  logic [     COUNT_W-1:0]             in_index;
+  logic [SKEW_FIELD_W-1:0]             in_skew;
+  logic [     DELTA_W-1:0]             in_delta;
+  logic                                in_viol_a;
+  logic                                in_viol_b;
+  logic                                in_lost_entry;
+  logic                                rec_valid;
+  logic [    RECORD_W-1:0]             record;
+  logic                                mismatch;
+  logic                                align_lost;
+  logic [     COUNT_W-1:0]             div_index;
+  logic [      DATA_W-1:0]             div_a;
+  logic [      DATA_W-1:0]             div_b;
+  logic [      DATA_W-1:0]             div_diff;
+  logic [     COUNT_W-1:0]             pair_count;
+  logic [     COUNT_W-1:0]             mismatch_count;
 
   km_comparator #(
       .WIDTH(WIDTH)

@@ -18,23 +18,25 @@ module tb_edge_qualifier;
     EXP_TIMEOUT
   } exp_event_e;
 
-  bit clk;  // two-state, 0 from time 0: the first clock edge is the rising edge at half a period
-  logic rst_n;
-  logic run_start;
-  logic armed;
-  logic level;
-  logic falling;
+  // two-state, 0 from time 0: the first clock edge is the rising edge at half a period
+  bit                  clk;
+
+  logic                rst_n;
+  logic                run_start;
+  logic                armed;
+  logic                level;
+  logic                falling;
   logic [PERIOD_W-1:0] min_period;
   logic [PERIOD_W-1:0] max_period;
-  logic clear_counters;
-  logic accept;
-  logic accept_viol;
-  logic viol;
-  logic timeout;
-  logic locked;
-  logic [COUNT_W-1:0] cycle_count;
+  logic                clear_counters;
+  logic                accept;
+  logic                accept_viol;
+  logic                viol;
+  logic                timeout;
+  logic                locked;
+  logic [ COUNT_W-1:0] cycle_count;
   logic [VCOUNT_W-1:0] viol_count;
-  logic [COUNT_W-1:0] timeout_cycles;
+  logic [ COUNT_W-1:0] timeout_cycles;
 
   km_edge_qualifier #(
       .MAX_PERIOD(MAX_PERIOD)

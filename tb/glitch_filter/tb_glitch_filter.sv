@@ -132,12 +132,14 @@ module tb_glitch_filter;
     endfunction
   endclass
 
-  bit clk;  // two-state, 0 from time 0: the first clock edge is the rising edge at half a period
-  logic rst_n;
+  // two-state, 0 from time 0: the first clock edge is the rising edge at half a period
+  bit                    clk;
+
+  logic                  rst_n;
   logic [PINS_SMALL-1:0] sample_len2;
   logic [PINS_SMALL-1:0] level_len2;
-  logic [PINS_WIDE-1:0] sample_len3;
-  logic [PINS_WIDE-1:0] level_len3;
+  logic [ PINS_WIDE-1:0] sample_len3;
+  logic [ PINS_WIDE-1:0] level_len3;
   logic [PINS_SMALL-1:0] sample_len8;
   logic [PINS_SMALL-1:0] level_len8;
 

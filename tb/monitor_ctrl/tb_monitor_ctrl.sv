@@ -8,36 +8,38 @@ module tb_monitor_ctrl;
 
   localparam int unsigned MAX_CYCLES = 200000;
 
-  bit clk;  // two-state, 0 from time 0: the first clock edge is the rising edge at half a period
-  logic rst_n;
-  logic cmd_arm;
-  logic cmd_disarm;
-  logic cmd_sw_trigger;
-  logic [NUM_CAUSES-1:0] trig_enable;
-  logic trig_ext;
-  logic rec_valid;
-  logic rec_mismatch;
-  logic rec_align_lost;
-  logic [COUNT_W-1:0] pair_count;
-  logic lost_event;
-  logic timeout_a;
-  logic timeout_b;
-  logic viol_a;
-  logic viol_b;
-  logic cap_done;
-  end_reason_e cap_end_reason;
-  logic [NUM_EVENTS-1:0] events_clear;
-  logic [NUM_EVENTS-1:0] irq_enable;
-  mon_state_e state;
-  logic run_start;
-  logic armed;
-  logic trigger_now;
-  logic trigger;
-  logic [NUM_EVENTS-1:0] events;
-  logic irq;
-  logic [NUM_CAUSES-1:0] trig_cause;
-  logic [COUNT_W-1:0] trig_index;
-  logic [STAMP_W-1:0] stamp;
+  // two-state, 0 from time 0: the first clock edge is the rising edge at half a period
+  bit                           clk;
+
+  logic                         rst_n;
+  logic                         cmd_arm;
+  logic                         cmd_disarm;
+  logic                         cmd_sw_trigger;
+  logic        [NUM_CAUSES-1:0] trig_enable;
+  logic                         trig_ext;
+  logic                         rec_valid;
+  logic                         rec_mismatch;
+  logic                         rec_align_lost;
+  logic        [   COUNT_W-1:0] pair_count;
+  logic                         lost_event;
+  logic                         timeout_a;
+  logic                         timeout_b;
+  logic                         viol_a;
+  logic                         viol_b;
+  logic                         cap_done;
+  end_reason_e                  cap_end_reason;
+  logic        [NUM_EVENTS-1:0] events_clear;
+  logic        [NUM_EVENTS-1:0] irq_enable;
+  mon_state_e                   state;
+  logic                         run_start;
+  logic                         armed;
+  logic                         trigger_now;
+  logic                         trigger;
+  logic        [NUM_EVENTS-1:0] events;
+  logic                         irq;
+  logic        [NUM_CAUSES-1:0] trig_cause;
+  logic        [   COUNT_W-1:0] trig_index;
+  logic        [   STAMP_W-1:0] stamp;
 
   km_monitor_ctrl u_dut (
       .i_clk           (clk),

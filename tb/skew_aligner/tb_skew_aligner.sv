@@ -147,39 +147,41 @@ module tb_skew_aligner;
     endfunction
   endclass
 
-  bit clk;  // two-state, 0 from time 0: the first clock edge is the rising edge at half a period
-  logic rst_n;
-  logic run_start[NUM_DUTS];
-  logic armed[NUM_DUTS];
-  logic [DATA_W-1:0] start_mask[NUM_DUTS];
-  logic [DATA_W-1:0] start_value[NUM_DUTS];
-  logic in_a_valid[NUM_DUTS];
-  logic [DATA_W-1:0] in_a_data[NUM_DUTS];
-  logic [STAMP_W-1:0] in_a_stamp[NUM_DUTS];
-  logic in_a_viol[NUM_DUTS];
-  logic in_b_valid[NUM_DUTS];
-  logic [DATA_W-1:0] in_b_data[NUM_DUTS];
-  logic [STAMP_W-1:0] in_b_stamp[NUM_DUTS];
-  logic in_b_viol[NUM_DUTS];
-  logic out_valid[NUM_DUTS];
-  logic out_pair[NUM_DUTS];
-  logic out_a_valid[NUM_DUTS];
-  logic out_b_valid[NUM_DUTS];
-  logic [DATA_W-1:0] out_a_data[NUM_DUTS];
-  logic [DATA_W-1:0] out_b_data[NUM_DUTS];
-  logic [COUNT_W-1:0] out_index[NUM_DUTS];
-  logic [SKEW_FIELD_W-1:0] out_skew[NUM_DUTS];
-  logic [DELTA_W-1:0] out_delta[NUM_DUTS];
-  logic out_viol_a[NUM_DUTS];
-  logic out_viol_b[NUM_DUTS];
-  logic out_lost_entry[NUM_DUTS];
-  logic out_started_a[NUM_DUTS];
-  logic out_started_b[NUM_DUTS];
-  logic out_lost[NUM_DUTS];
-  logic out_lost_event[NUM_DUTS];
-  logic [SKEW_W-1:0] out_skew_now[NUM_DUTS];
-  logic [SKEW_W-1:0] out_skew_min[NUM_DUTS];
-  logic [SKEW_W-1:0] out_skew_max[NUM_DUTS];
+  // two-state, 0 from time 0: the first clock edge is the rising edge at half a period
+  bit                      clk;
+
+  logic                    rst_n;
+  logic                    run_start     [NUM_DUTS];
+  logic                    armed         [NUM_DUTS];
+  logic [      DATA_W-1:0] start_mask    [NUM_DUTS];
+  logic [      DATA_W-1:0] start_value   [NUM_DUTS];
+  logic                    in_a_valid    [NUM_DUTS];
+  logic [      DATA_W-1:0] in_a_data     [NUM_DUTS];
+  logic [     STAMP_W-1:0] in_a_stamp    [NUM_DUTS];
+  logic                    in_a_viol     [NUM_DUTS];
+  logic                    in_b_valid    [NUM_DUTS];
+  logic [      DATA_W-1:0] in_b_data     [NUM_DUTS];
+  logic [     STAMP_W-1:0] in_b_stamp    [NUM_DUTS];
+  logic                    in_b_viol     [NUM_DUTS];
+  logic                    out_valid     [NUM_DUTS];
+  logic                    out_pair      [NUM_DUTS];
+  logic                    out_a_valid   [NUM_DUTS];
+  logic                    out_b_valid   [NUM_DUTS];
+  logic [      DATA_W-1:0] out_a_data    [NUM_DUTS];
+  logic [      DATA_W-1:0] out_b_data    [NUM_DUTS];
+  logic [     COUNT_W-1:0] out_index     [NUM_DUTS];
+  logic [SKEW_FIELD_W-1:0] out_skew      [NUM_DUTS];
+  logic [     DELTA_W-1:0] out_delta     [NUM_DUTS];
+  logic                    out_viol_a    [NUM_DUTS];
+  logic                    out_viol_b    [NUM_DUTS];
+  logic                    out_lost_entry[NUM_DUTS];
+  logic                    out_started_a [NUM_DUTS];
+  logic                    out_started_b [NUM_DUTS];
+  logic                    out_lost      [NUM_DUTS];
+  logic                    out_lost_event[NUM_DUTS];
+  logic [      SKEW_W-1:0] out_skew_now  [NUM_DUTS];
+  logic [      SKEW_W-1:0] out_skew_min  [NUM_DUTS];
+  logic [      SKEW_W-1:0] out_skew_max  [NUM_DUTS];
 
   km_skew_aligner #(
       .WIDTH   (WIDTH_0),

@@ -10,19 +10,21 @@ module tb_strobe_sampler;
   localparam int unsigned WATCHDOG_CYCLES = 400000;
   localparam int unsigned MAX_ERRORS = 10;
 
-  bit clk;  // two-state, 0 from time 0: the first clock edge is the rising edge at half a period
-  logic rst_n;
-  logic run_start;
-  logic armed;
+  // two-state, 0 from time 0: the first clock edge is the rising edge at half a period
+  bit                  clk;
+
+  logic                rst_n;
+  logic                run_start;
+  logic                armed;
   logic [OFFSET_W-1:0] offset;
-  logic accept;
-  logic accept_viol;
-  logic [WIDTH-1:0] pins;
-  logic [STAMP_W-1:0] stamp;
-  logic cyc_valid;
-  logic [WIDTH-1:0] cyc_data;
-  logic [STAMP_W-1:0] cyc_stamp;
-  logic cyc_viol;
+  logic                accept;
+  logic                accept_viol;
+  logic [   WIDTH-1:0] pins;
+  logic [ STAMP_W-1:0] stamp;
+  logic                cyc_valid;
+  logic [   WIDTH-1:0] cyc_data;
+  logic [ STAMP_W-1:0] cyc_stamp;
+  logic                cyc_viol;
 
   km_strobe_sampler #(
       .WIDTH(WIDTH)
