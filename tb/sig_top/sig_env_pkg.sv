@@ -1020,6 +1020,39 @@ package sig_env_pkg;
       board.bounce_every = 0;
     endtask
 
+    // CLOCK_FAST_COUNT saturates at 0xFFFF: a clean clock at the filter's bound with MIN_CLOCK one above it
+    // rejects every other edge, 65536 and more of them in one open gate
+    task test_fast_saturate();
+      bit [31:0] data;
+      board.period = 2 * FILTER_LEN;
+      board.high_len = FILTER_LEN;
+      board.hold = FILTER_LEN;
+      board.ctl_delay = FILTER_LEN;
+      board.qual_delay = FILTER_LEN;
+      board.ring_pct = 0;
+      board.stop_enable = 0;
+      board.retime();
+      wait_cycles(1000);
+      wr(REG_IRQ_ENABLE, 32'(1 << EV_CLOCK_FAST));
+      wr(REG_MIN_CLOCK, 2 * FILTER_LEN + 1);
+      wr(REG_CMD, 32'(1 << CMD_RUN_SINGLE));
+      data = 0;
+      while (data < 32'hFFFF && cyc < watchdog_limit - 10000) begin
+        wait_cycles(20000);
+        rd(REG_CLOCK_FAST_COUNT, data);
+      end
+      sig_log::check(data == 32'hFFFF, $sformatf("CLOCK_FAST_COUNT %0d, expected to saturate at 65535", data
+                     ));
+      wait_cycles(2000);
+      expect_reg(REG_CLOCK_FAST_COUNT, 32'hFFFF, "CLOCK_FAST_COUNT stays at 0xFFFF");
+      sig_log::check(model.state == GATE_OPEN, "gate still open");
+      wr(REG_CMD, 32'(1 << CMD_CLEAR));
+      wait_cycles(1);
+      rd(REG_CLOCK_FAST_COUNT, data);
+      sig_log::check(data < 16, $sformatf("CLEAR: CLOCK_FAST_COUNT restarts (read %0d)", data));
+      wr(REG_CMD, 32'(1 << CMD_STOP_RUN));
+    endtask
+
     // every register with a fixed expectation from the specification's register table
     task check_reset_values(string what);
       bit [31:0] params;
@@ -1487,6 +1520,7 @@ package sig_env_pkg;
         "reset_op": test_reset_op();
         "rand_init": test_rand_init();
         "throughput": test_throughput();
+        "fast_saturate": test_fast_saturate();
         "latency": test_latency();
         "random": test_random();
         "glitch_max": begin
