@@ -1,7 +1,7 @@
 // Front-end bench environment for one CHANNELS and FILTER_LEN: board-pin stimulus (random runs, or clean
-// levels with glitches of up to FILTER_LEN-1 samples), every output checked every cycle against sfe_model
-// and, for clean stimulus, against the ideal "board level delayed by the filter"; a sig_gate behind it for
-// the rate target.
+// levels with glitches of up to FILTER_LEN-1 samples), every output checked every cycle, configuration
+// changes included, against sfe_model and, for clean stimulus, against the ideal "board level delayed by the
+// filter"; a sig_gate behind it for the rate target.
 module sfe_env
   import sig_pkg::*;
   import sfe_model_pkg::*;
@@ -21,7 +21,6 @@ module sfe_env
   localparam int unsigned NUM_BITS = B_DATA + CHANNELS;
   localparam int unsigned RING = 64;
   localparam int unsigned GATE_W = 32;
-  localparam int unsigned CFG_SETTLE = 10;  // cycles after a configuration change before the checks resume
 
   typedef enum int {
     PIN_RANDOM,
@@ -224,14 +223,16 @@ module sfe_env
   sfe_pin pins[NUM_BITS];
   sfe_cfg_t cfg;
   sfe_word_t base_ring[RING];  // base level captured at edge k, at index k % RING
+  sfe_cfg_t cfg_ring[RING];  // configuration driven in cycle k (captured at the edge that ends it)
   longint unsigned cycle;
   longint unsigned errors;
   longint unsigned checks;
-  longint unsigned check_from;  // model checks from this cycle on
-  longint unsigned ideal_from;  // ideal checks from this cycle on (clean stimulus only)
+  longint unsigned ideal_from;  // ideal checks from this cycle on (clean stimulus only, not before a reset)
   bit checking;
   bit ideal_on;
   longint unsigned last_clk_edge_cycle;
+  longint unsigned last_clk_edge_formed;  // the cycle in which that clock edge was formed (t-1-D)
+  longint unsigned last_cfg_change;  // the last cycle k whose configuration differs from that of k-1
   bit clk_edge_seen;
   longint unsigned n_clk_edges, n_start_edges, n_stop_edges, n_offset_checks;
   longint unsigned n_offered, n_taken;
@@ -263,12 +264,12 @@ module sfe_env
     if (actual != expected) fail($sformatf("%s: expected 0x%0h, got 0x%0h", name, expected, actual));
   endtask
 
-  function automatic int unsigned delay_ctrl();
-    return (cfg.offset > 0) ? cfg.offset : 0;
+  function automatic int unsigned delay_ctrl(sfe_cfg_t of_cfg);
+    return (of_cfg.offset > 0) ? of_cfg.offset : 0;
   endfunction
 
-  function automatic int unsigned delay_data();
-    return (cfg.offset < 0) ? -cfg.offset : 0;
+  function automatic int unsigned delay_data(sfe_cfg_t of_cfg);
+    return (of_cfg.offset < 0) ? -of_cfg.offset : 0;
   endfunction
 
   function automatic sfe_word_t base_at(longint unsigned index);
@@ -281,9 +282,6 @@ module sfe_env
 
   function automatic void set_cfg(sfe_cfg_t new_cfg);
     cfg = new_cfg;
-    if (check_from < cycle + CFG_SETTLE) check_from = cycle + CFG_SETTLE;
-    if (ideal_from < cycle + 2 * FILTER_LEN + 16) ideal_from = cycle + 2 * FILTER_LEN + 16;
-    clk_edge_seen = 1'b0;
   endfunction
 
   function automatic sfe_cfg_t random_cfg();
@@ -297,26 +295,31 @@ module sfe_env
   endfunction
 
   // Ideal outputs of cycle t for clean stimulus: F(x, t) is the base level captured at edge t-1-FILTER_LEN.
+  // The output registers are loaded with the taps that the offset of cycle t-1 selects; an edge pulse carries
+  // the edge select of its own cycle e = t-1-D.
   task automatic ideal_check();
-    longint unsigned edge_index = cycle - 2 - FILTER_LEN - delay_ctrl();
-    longint unsigned data_index = cycle - 2 - FILTER_LEN - delay_data();
+    sfe_cfg_t tap_cfg = cfg_ring[(cycle-1)%RING];
+    longint unsigned edge_cycle = cycle - 1 - delay_ctrl(tap_cfg);
+    sfe_cfg_t edge_cfg = cfg_ring[edge_cycle%RING];
+    longint unsigned edge_index = cycle - 2 - FILTER_LEN - delay_ctrl(tap_cfg);
+    longint unsigned data_index = cycle - 2 - FILTER_LEN - delay_data(tap_cfg);
     sfe_word_t now_ctrl = base_at(edge_index);
     sfe_word_t before_ctrl = base_at(edge_index - 1);
-    bit stop_src_now = cfg.stop_from_start ? now_ctrl[B_START] : now_ctrl[B_STOP];
-    bit stop_src_before = cfg.stop_from_start ? before_ctrl[B_START] : before_ctrl[B_STOP];
+    bit stop_src_now = edge_cfg.stop_from_start ? now_ctrl[B_START] : now_ctrl[B_STOP];
+    bit stop_src_before = edge_cfg.stop_from_start ? before_ctrl[B_START] : before_ctrl[B_STOP];
     check_value("ideal o_clk_edge", clk_edge, sfe_model::edge_of(
-                now_ctrl[B_CLK], before_ctrl[B_CLK], cfg.clk_falling));
+                now_ctrl[B_CLK], before_ctrl[B_CLK], edge_cfg.clk_falling));
     check_value("ideal o_start_edge", start_edge, sfe_model::edge_of(
-                now_ctrl[B_START], before_ctrl[B_START], cfg.start_falling));
+                now_ctrl[B_START], before_ctrl[B_START], edge_cfg.start_falling));
     check_value("ideal o_stop_edge", stop_edge, sfe_model::edge_of(
-                stop_src_now, stop_src_before, cfg.stop_falling));
+                stop_src_now, stop_src_before, edge_cfg.stop_falling));
     check_value("ideal o_qual", qual, now_ctrl[B_QUAL]);
     check_value("ideal o_sample_data", 32'(sample_data), 32'(base_at(data_index) >> B_DATA) & data_mask());
     // the specification's sample point: the word shifted for the pin edge captured at k is the data at k + d
     if (clk_edge) begin
       longint unsigned pin_edge = edge_index;
-      check_value($sformatf("sample at offset %0d", cfg.offset), 32'(sample_data), 32'(base_at(
-                  pin_edge + longint'(cfg.offset)) >> B_DATA) & data_mask());
+      check_value($sformatf("sample at offset %0d", tap_cfg.offset), 32'(sample_data), 32'(base_at(
+                  pin_edge + longint'(tap_cfg.offset)) >> B_DATA) & data_mask());
       n_offset_checks++;
     end
   endtask
@@ -360,21 +363,25 @@ module sfe_env
       check_value("o_sample_data after reset", 32'(sample_data), 0);
       expect_zero = 1'b0;
     end
-    if (checking && (cycle >= check_from)) begin
+    if (checking) begin
       check_value("o_clk_edge", clk_edge, model.out.clk_edge);
       check_value("o_start_edge", start_edge, model.out.start_edge);
       check_value("o_stop_edge", stop_edge, model.out.stop_edge);
       check_value("o_qual", qual, model.out.qual);
       check_value("o_sample_data", 32'(sample_data), model.out.data);
-      // same-polarity filtered edges are at least 2 x FILTER_LEN cycles apart
+      // same-polarity filtered edges are at least 2 x FILTER_LEN cycles apart: checked between two clock
+      // edges formed and delayed under one configuration (a polarity change, or an offset change that
+      // repeats or skips delay-line taps, legitimately brings them closer)
       if (clk_edge) begin
-        if (clk_edge_seen) begin
+        longint unsigned formed = cycle - 1 - delay_ctrl(cfg_ring[(cycle-1)%RING]);
+        if (clk_edge_seen && (last_cfg_change <= last_clk_edge_formed)) begin
           checks++;
           if (cycle - last_clk_edge_cycle < 2 * FILTER_LEN)
             fail($sformatf("clock edges %0d cycles apart", cycle - last_clk_edge_cycle));
         end
         clk_edge_seen = 1'b1;
         last_clk_edge_cycle = cycle;
+        last_clk_edge_formed = formed;
       end
       if (ideal_on && (cycle >= ideal_from)) ideal_check();
       n_clk_edges += clk_edge;
@@ -419,17 +426,19 @@ module sfe_env
     pin_word[WORD_W-1:NUM_BITS]  = '0;
     base_word[WORD_W-1:NUM_BITS] = '0;
     base_ring[(cycle+1)%RING]    = base_word;
-    sa_clk                       = pin_word[B_CLK];
-    sa_start                     = pin_word[B_START];
-    sa_stop                      = pin_word[B_STOP];
-    sa_qual                      = pin_word[B_QUAL];
-    sa_data                      = CHANNELS'(pin_word >> B_DATA);
-    clk_falling                  = cfg.clk_falling;
-    start_falling                = cfg.start_falling;
-    stop_falling                 = cfg.stop_falling;
-    stop_from_start              = cfg.stop_from_start;
-    sample_offset                = OFFSET_W'(cfg.offset);
-    rst_n                        = rst_in;
+    if (cfg != cfg_ring[(cycle-1)%RING]) last_cfg_change = cycle;
+    cfg_ring[cycle%RING] = cfg;
+    sa_clk               = pin_word[B_CLK];
+    sa_start             = pin_word[B_START];
+    sa_stop              = pin_word[B_STOP];
+    sa_qual              = pin_word[B_QUAL];
+    sa_data              = CHANNELS'(pin_word >> B_DATA);
+    clk_falling          = cfg.clk_falling;
+    start_falling        = cfg.start_falling;
+    stop_falling         = cfg.stop_falling;
+    stop_from_start      = cfg.stop_from_start;
+    sample_offset        = OFFSET_W'(cfg.offset);
+    rst_n                = rst_in;
     // The outputs are registers: new pins and reset change nothing before the next edge. A configuration
     // change is checked the same way only in the registers test (it changes configuration on purpose).
     #1;
@@ -670,11 +679,12 @@ module sfe_env
     errors = 0;
     checks = 0;
     cycle = 0;
-    check_from = 0;
     ideal_from = 0;
     checking = 1'b0;
     ideal_on = 1'b0;
     clk_edge_seen = 1'b0;
+    last_clk_edge_formed = 0;
+    last_cfg_change = 0;
     n_clk_edges = 0;
     n_start_edges = 0;
     n_stop_edges = 0;

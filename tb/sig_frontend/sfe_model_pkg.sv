@@ -1,7 +1,7 @@
 // Reference model of the signature analyzer's front end, from the specification: two-flop synchronizer and
 // FILTER_LEN glitch filter per input, edge select, STOP from START, the control delay line (1 + D) and the
-// data delay line (1 + N). Bit layout of the model's words: 0 clock, 1 START, 2 STOP, 3 qualifier, data from
-// 4 up.
+// data delay line (1 + N), exact in every cycle of a configuration change. Bit layout of the model's words:
+// 0 clock, 1 START, 2 STOP, 3 qualifier, data from 4 up.
 package sfe_model_pkg;
 
   localparam int unsigned B_CLK = 0;
@@ -37,6 +37,11 @@ package sfe_model_pkg;
     sfe_word_t sync_out;
     sfe_word_t history[$];  // FILTER_LEN-1 earlier synchronizer outputs, newest first
     sfe_word_t filtered[HIST];  // filtered[j] = F(t - j)
+    // Edge pulses as formed in their own cycle (polarity and STOP source of that cycle), then delayed: after
+    // the step into cycle t, index j holds the pulse of cycle t-1-j.
+    bit clk_pulses[HIST];
+    bit start_pulses[HIST];
+    bit stop_pulses[HIST];
     sfe_out_t out;
 
     function new(int unsigned channels_arg, int unsigned filter_len_arg);
@@ -51,6 +56,11 @@ package sfe_model_pkg;
       history.delete();
       repeat (filter_len - 1) history.push_back('0);
       foreach (filtered[j]) filtered[j] = '0;
+      foreach (clk_pulses[j]) begin
+        clk_pulses[j]   = 1'b0;
+        start_pulses[j] = 1'b0;
+        stop_pulses[j]  = 1'b0;
+      end
       out = '{default: 0};
     endfunction
 
@@ -80,20 +90,24 @@ package sfe_model_pkg;
       sync_first = pin;
       for (int j = HIST - 1; j > 0; j--) filtered[j] = filtered[j-1];
       filtered[0] = new_level;
-      delay_ctrl = (cfg.offset > 0) ? cfg.offset : 0;
-      delay_data = (cfg.offset < 0) ? -cfg.offset : 0;
-      // outputs of the new cycle t: edges of cycle t-1-D, qualifier F(t-1-D), data F(t-1-N)
-      out.clk_edge = edge_of(filtered[1+delay_ctrl][B_CLK], filtered[2+delay_ctrl][B_CLK], cfg.clk_falling);
-      out.start_edge =
-          edge_of(filtered[1+delay_ctrl][B_START], filtered[2+delay_ctrl][B_START], cfg.start_falling);
+      delay_ctrl  = (cfg.offset > 0) ? cfg.offset : 0;
+      delay_data  = (cfg.offset < 0) ? -cfg.offset : 0;
+      // the pulses of cycle t-1, formed from F(t-1) and F(t-2) with the edge select of cycle t-1
+      for (int j = HIST - 1; j > 0; j--) begin
+        clk_pulses[j]   = clk_pulses[j-1];
+        start_pulses[j] = start_pulses[j-1];
+        stop_pulses[j]  = stop_pulses[j-1];
+      end
+      clk_pulses[0]   = edge_of(filtered[1][B_CLK], filtered[2][B_CLK], cfg.clk_falling);
+      start_pulses[0] = edge_of(filtered[1][B_START], filtered[2][B_START], cfg.start_falling);
       if (cfg.stop_from_start)
-        out.stop_edge = edge_of(
-            filtered[1+delay_ctrl][B_START], filtered[2+delay_ctrl][B_START], cfg.stop_falling
-        );
-      else
-        out.stop_edge = edge_of(
-            filtered[1+delay_ctrl][B_STOP], filtered[2+delay_ctrl][B_STOP], cfg.stop_falling
-        );
+        stop_pulses[0] = edge_of(filtered[1][B_START], filtered[2][B_START], cfg.stop_falling);
+      else stop_pulses[0] = edge_of(filtered[1][B_STOP], filtered[2][B_STOP], cfg.stop_falling);
+      // outputs of the new cycle t (registers, loaded with the taps of cycle t-1): edges of cycle t-1-D,
+      // qualifier F(t-1-D), data F(t-1-N)
+      out.clk_edge = clk_pulses[delay_ctrl];
+      out.start_edge = start_pulses[delay_ctrl];
+      out.stop_edge = stop_pulses[delay_ctrl];
       out.qual = filtered[1+delay_ctrl][B_QUAL];
       out.data = 32'(filtered[1+delay_data] >> B_DATA);
       if (channels < 32) out.data &= (32'd1 << channels) - 1;
