@@ -122,8 +122,9 @@ the word shifted for a clock edge whose filtered edge is in cycle *e* is ``F(dat
 
 So in the cycle where ``o_clk_edge`` is high for a filtered edge in cycle *e*, ``o_sample_data`` is
 ``F(data, e+d)``. A positive offset costs D cycles of latency on every control path (see `Latency`_). Both lines
-always run (reset to 0). The control line's output tap is selected by D of cycle *t*; the data word is a register
-loaded from the tap N of cycle *t-1*. SAMPLE_OFFSET is configuration and cannot change while running.
+always run (reset to 0). Both outputs are registers: the control pulses and qualifier are loaded from the tap D
+of cycle *t-1*, the data word from the tap N of cycle *t-1*. SAMPLE_OFFSET is configuration and cannot change
+while running.
 
 ::
 

@@ -34,7 +34,7 @@ module sig_frontend
   localparam int unsigned LINE_START = 1;
   localparam int unsigned LINE_STOP = 2;
   localparam int unsigned LINE_QUAL = 3;
-  localparam int unsigned CTRL_STAGES = EDGE_DELAY_MAX + 1;
+  localparam int unsigned CTRL_STAGES = EDGE_DELAY_MAX;
   localparam int unsigned TAP_W = $clog2(DATA_HIST + 1);
 
   if (CHANNELS < 1 || CHANNELS > MAX_CHANNELS) begin : g_bad_channels
@@ -106,16 +106,20 @@ module sig_frontend
   assign stop_edge_now  = (stop_src_level != stop_src_prev) && (stop_src_level == !i_stop_falling);
 
   // ------------------------------------------------------------------------------------------------
-  // Delay lines. Control: stage k holds the pulses and qualifier of k+1 cycles ago; the output stage is D.
-  // Data: history stage k holds the filtered word of k cycles ago (stage 0 is the filter output itself).
+  // Delay lines. Control: stage k holds the pulses and qualifier of k+1 cycles ago; tap 0 is this cycle's,
+  // tap k is stage k-1. Data: history stage k holds the filtered word of k cycles ago (tap 0 is the filter
+  // output itself). Both outputs are registers loaded from the tap selected in the cycle before, so the
+  // configuration never reaches the gate combinationally; the output register is the "1" of 1 + D and 1 + N.
   // ------------------------------------------------------------------------------------------------
   logic [CTRL_STAGES-1:0][CTRL_LINE_W-1:0] ctrl_line_r;
+  logic [  CTRL_STAGES:0][CTRL_LINE_W-1:0] ctrl_taps;
   logic [  DATA_HIST-1:0][   CHANNELS-1:0] data_hist_r;
   logic [    DATA_HIST:0][   CHANNELS-1:0] data_taps;
   logic [CTRL_LINE_W-1:0]                  ctrl_now;
   logic [   OFFSET_W-2:0]                  ctrl_delay;  // D = max(offset, 0), 0..7
   logic [      TAP_W-1:0]                  data_tap;  // N = max(-offset, 0), 0..8
-  logic [CTRL_LINE_W-1:0]                  ctrl_out;
+  logic [CTRL_LINE_W-1:0]                  ctrl_nxt;
+  logic [CTRL_LINE_W-1:0]                  ctrl_r;
   logic [   CHANNELS-1:0]                  sample_nxt;
   logic [   CHANNELS-1:0]                  sample_r;
 
@@ -134,12 +138,17 @@ module sig_frontend
     end
   end
 
+  assign ctrl_taps[0] = ctrl_now;
+  for (genvar stage = 1; stage <= CTRL_STAGES; stage++) begin : g_ctrl_tap
+    assign ctrl_taps[stage] = ctrl_line_r[stage-1];
+  end
+
   assign data_taps[0] = data_level;
   for (genvar stage = 1; stage <= DATA_HIST; stage++) begin : g_tap
     assign data_taps[stage] = data_hist_r[stage-1];
   end
 
-  assign ctrl_out   = ctrl_line_r[ctrl_delay];
+  assign ctrl_nxt   = ctrl_taps[ctrl_delay];
   assign sample_nxt = data_taps[data_tap];
 
   always_ff @(posedge i_clk) begin
@@ -148,6 +157,7 @@ module sig_frontend
       start_prev_r <= 1'b0;
       stop_prev_r  <= 1'b0;
       ctrl_line_r  <= '0;
+      ctrl_r       <= '0;
       data_hist_r  <= '0;
       sample_r     <= '0;
     end else begin
@@ -158,6 +168,7 @@ module sig_frontend
       for (int stage = 1; stage < CTRL_STAGES; stage++) begin
         ctrl_line_r[stage] <= ctrl_line_r[stage-1];
       end
+      ctrl_r         <= ctrl_nxt;
       data_hist_r[0] <= data_level;
       for (int stage = 1; stage < DATA_HIST; stage++) begin
         data_hist_r[stage] <= data_hist_r[stage-1];
@@ -166,10 +177,10 @@ module sig_frontend
     end
   end
 
-  assign o_clk_edge    = ctrl_out[LINE_CLK];
-  assign o_start_edge  = ctrl_out[LINE_START];
-  assign o_stop_edge   = ctrl_out[LINE_STOP];
-  assign o_qual        = ctrl_out[LINE_QUAL];
+  assign o_clk_edge    = ctrl_r[LINE_CLK];
+  assign o_start_edge  = ctrl_r[LINE_START];
+  assign o_stop_edge   = ctrl_r[LINE_STOP];
+  assign o_qual        = ctrl_r[LINE_QUAL];
   assign o_sample_data = sample_r;
 
 `ifndef SYNTHESIS
@@ -187,13 +198,16 @@ module sig_frontend
   end
   logic settled;
   assign settled = !(|reset_hist_r) && i_rst_n;
-  // The control delay and the data tap follow the offset.
+  // The control delay and the data tap follow the offset (loaded from the previous cycle's tap, so checked
+  // while the offset holds).
   a_clk_edge_delay :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    settled |-> o_clk_edge == clk_edge_hist_r[{1'b0, ctrl_delay}]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) settled && $stable(
+      i_sample_offset
+  ) |-> o_clk_edge == clk_edge_hist_r[{1'b0, ctrl_delay}]);
   a_stop_edge_delay :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    settled |-> o_stop_edge == stop_edge_hist_r[{1'b0, ctrl_delay}]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) settled && $stable(
+      i_sample_offset
+  ) |-> o_stop_edge == stop_edge_hist_r[{1'b0, ctrl_delay}]);
   a_sample_tap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) settled && $stable(
       i_sample_offset
