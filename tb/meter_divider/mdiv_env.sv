@@ -431,7 +431,8 @@ module mdiv_env
     start = start_now;
     for (int channel = 0; channel < int'(CHANNELS); channel++) begin
       pending[channel] = slot_pending[channel];
-      gates[channel]   = slot_gate[channel];
+      // a slot's gate is valid only while it is pending: in between the bench drives other values
+      gates[channel]   = (slot_pending[channel] || rng.chance(50)) ? slot_gate[channel] : random_fields();
     end
     cur_expected_grant = rst_now ? expected_grant(start_now) : -1;
     if (cur_expected_grant >= 0) cur_expected_gate = slot_gate[cur_expected_grant];
