@@ -279,6 +279,62 @@ module tb_edge_qualifier;
     script_active = 1'b0;
   endtask
 
+  // Test sequences as numbered steps, each played by a single call of its run task: a task is compiled
+  // inline at every call site, and these are the bench's largest.
+  localparam int unsigned PERIODS_STEPS = 14;
+  localparam int unsigned RINGING_STEPS = 6;
+  bit          step_falling;
+  int unsigned step_min;
+  int unsigned step_max;
+  bit          step_wait_timeout;
+  int unsigned step_cycles;
+  bit          long_runs;
+
+  // periods, per polarity: three fixed limit pairs, then three random ones; last, MAX_PERIOD itself on both
+  function automatic void periods_step_config(int unsigned step);
+    int unsigned slot = step % 6;
+    step_falling = 1'(step / 6);
+    step_wait_timeout = 1'b0;
+    if (step == 12) begin
+      step_falling = 1'b0;
+      step_min = 8;
+      step_max = MAX_PERIOD;
+      step_wait_timeout = 1'b1;
+    end else if (step == 13) begin
+      step_falling = 1'b1;
+      step_min = 2 + 1;
+      step_max = MAX_PERIOD;
+    end else if (slot == 0) begin
+      step_min = 8;
+      step_max = 40;
+    end else if (slot == 1) begin
+      step_min = 3;
+      step_max = 4;
+      step_wait_timeout = 1'b1;
+    end else if (slot == 2) begin
+      step_min = 8;
+      step_max = 9;
+    end else begin
+      step_min = $urandom_range(60, 3);
+      step_max = step_min + $urandom_range(200, 1);
+      step_wait_timeout = 1'($urandom_range(1));
+    end
+  endfunction
+
+  // ringing, per polarity: MIN 8 / MAX 24 for 300 bus cycles, then two random limit pairs for 200 each
+  function automatic void ringing_step_config(int unsigned step);
+    step_falling = 1'(step / 3);
+    if (step % 3 == 0) begin
+      step_min = 8;
+      step_max = 24;
+      step_cycles = 300;
+    end else begin
+      step_min = $urandom_range(40, 4);
+      step_max = step_min + $urandom_range(100);
+      step_cycles = 200;
+    end
+  endfunction
+
   task automatic run_periods(bit falling_cfg, int unsigned min_cfg, int unsigned max_cfg, bit wait_timeout);
     int p;
     int e1, e3, e4, e5, e6, e8, e9, e10;
@@ -363,31 +419,36 @@ module tb_edge_qualifier;
     repeat (period - high) chunk_q.push_back(1'b0);
   endfunction
 
+  // One chunk of levels; every kind of period ends in the one call of push_period (a function is compiled
+  // inline at every call site).
   function automatic void refill_chunk();
     int unsigned kind = $urandom_range(99);
     int unsigned min_cfg = next_min;
     int unsigned max_cfg = next_max;
-    if (kind < 35) push_period($urandom_range(max_cfg, min_cfg));
-    else if (kind < 45) push_period(min_cfg);
-    else if (kind < 55) push_period(max_cfg);
-    else if (kind < 60) push_period((min_cfg > 2) ? min_cfg - 1 : 2);
-    else if (kind < 65) push_period(max_cfg + 1);
-    else if (kind < 72) push_period($urandom_range((min_cfg > 2) ? min_cfg - 1 : 2, 2));
+    int unsigned period = 0;
+    if (kind < 35) period = $urandom_range(max_cfg, min_cfg);
+    else if (kind < 45) period = min_cfg;
+    else if (kind < 55) period = max_cfg;
+    else if (kind < 60) period = (min_cfg > 2) ? min_cfg - 1 : 2;
+    else if (kind < 65) period = max_cfg + 1;
+    else if (kind < 72) period = $urandom_range((min_cfg > 2) ? min_cfg - 1 : 2, 2);
     else if (kind < 82) begin
       // ringing: short pulses right after the edge, then the rest of a legal period
       int unsigned rings = $urandom_range(3, 1);
-      int unsigned period = $urandom_range(max_cfg, min_cfg);
+      period = $urandom_range(max_cfg, min_cfg);
       repeat (rings) begin
         chunk_q.push_back(1'b1);
         chunk_q.push_back(1'b0);
       end
-      push_period((period > 2 * rings + 2) ? period - 2 * rings : 2);
+      period = (period > 2 * rings + 2) ? period - 2 * rings : 2;
     end else if (kind < 86) begin
       bit stuck = 1'(($urandom_range(1)));
       repeat ($urandom_range(2 * max_cfg + 2, max_cfg)) chunk_q.push_back(stuck);
     end else begin
       repeat ($urandom_range(30, 1)) chunk_q.push_back(1'(($urandom_range(1))));
     end
+    // the stuck and random-bit kinds leave period at 0: no period to push
+    if (period != 0) push_period(period);
   endfunction
 
   function automatic bit next_random_active();
@@ -457,18 +518,10 @@ module tb_edge_qualifier;
     do_reset($urandom_range(4, 2));
     case (test_name)
       "periods": begin
-        for (int polarity = 0; polarity < 2; polarity++) begin
-          run_periods(1'(polarity), 8, 40, 1'b0);
-          run_periods(1'(polarity), 3, 4, 1'b1);
-          run_periods(1'(polarity), 8, 9, 1'b0);
-          repeat (3) begin
-            int unsigned min_cfg;
-            min_cfg = $urandom_range(60, 3);
-            run_periods(1'(polarity), min_cfg, min_cfg + $urandom_range(200, 1), 1'($urandom_range(1)));
-          end
+        for (int unsigned step = 0; step < PERIODS_STEPS; step++) begin
+          periods_step_config(step);
+          run_periods(step_falling, step_min, step_max, step_wait_timeout);
         end
-        run_periods(1'b0, 8, MAX_PERIOD, 1'b1);
-        run_periods(1'b1, 2 + 1, MAX_PERIOD, 1'b0);
         require_cover("accept at period MIN", model.cov_accept_at_min);
         require_cover("accept at period MAX", model.cov_accept_at_max);
         require_cover("violation at period MIN-1", model.cov_viol_at_min_m1);
@@ -480,13 +533,9 @@ module tb_edge_qualifier;
         require_cover("falling-edge accept", model.cov_accept_falling);
       end
       "ringing": begin
-        for (int polarity = 0; polarity < 2; polarity++) begin
-          run_ringing(1'(polarity), 8, 24, 300);
-          repeat (2) begin
-            int unsigned min_cfg;
-            min_cfg = $urandom_range(40, 4);
-            run_ringing(1'(polarity), min_cfg, min_cfg + $urandom_range(100), 200);
-          end
+        for (int unsigned step = 0; step < RINGING_STEPS; step++) begin
+          ringing_step_config(step);
+          run_ringing(step_falling, step_min, step_max, step_cycles);
         end
         require_cover("accept_viol set", model.cov_accept_viol);
       end
@@ -506,17 +555,17 @@ module tb_edge_qualifier;
         require_cover("violation counter saturated", model.cov_viol_saturated);
         require_cover("clear_counters with a non-zero count", model.cov_clear_nonzero);
       end
-      "random": begin
-        run_random(120, 3000, 20, 1'b1);
-        require_cover("timeout", model.timeouts);
-        require_cover("violation", model.viols);
+      "random", "runstart": begin
+        // random: long runs with resets now and then; runstart: many short runs re-armed after 1 to 3 cycles
+        long_runs = (test_name == "random");
+        run_random(long_runs ? 120 : 1500, long_runs ? 3000 : 120, long_runs ? 20 : 3, long_runs);
+        if (long_runs) begin
+          require_cover("timeout", model.timeouts);
+          require_cover("violation", model.viols);
+        end
         require_cover("run_start while locked", model.cov_run_start_locked);
-        require_cover("clear_counters with a non-zero count", model.cov_clear_nonzero);
-      end
-      "runstart": begin
-        run_random(1500, 120, 3, 1'b0);
-        require_cover("run_start while locked", model.cov_run_start_locked);
-        require_cover("accept", model.accepts);
+        if (long_runs) require_cover("clear_counters with a non-zero count", model.cov_clear_nonzero);
+        else require_cover("accept", model.accepts);
       end
       default: fail($sformatf("unknown test %s", test_name));
     endcase
