@@ -445,6 +445,54 @@ package sg_tests_pkg;
       end
     endtask
 
+    // Every state (IDLE, WAIT_START, OPEN below MAX_GATE, OPEN at MAX_GATE, HOLD) in both modes where the
+    // state exists, with and without an accepted reference edge one cycle before, against every combination
+    // of clock, START, STOP, qualifier, STOP_RUN and one RUN command (or none) in one cycle; the model checks
+    // that cycle's decisions and the state, mode and counters that follow.
+    task test_cross();
+      localparam int unsigned AT_IDLE = 0, AT_WAIT = 1, AT_OPEN = 2, AT_MAX = 3, AT_HOLD = 4;
+      longint unsigned combos = 0;
+      for (int where = AT_IDLE; where <= AT_HOLD; where++)
+        for (int cont_mode = 0; cont_mode < 2; cont_mode++)
+          for (int near_edge = 0; near_edge < 2; near_edge++)
+            for (int combo = 0; combo < 96; combo++) begin
+              sg_in_t in;
+              int unsigned run_kind = combo % 3;  // none, RUN_SINGLE, RUN_CONT
+              // HOLD is reached in single mode only; a state that is not running has no reference edge
+              if ((where == AT_HOLD) && cont_mode) continue;
+              if (((where == AT_IDLE) || (where == AT_HOLD)) && near_edge) continue;
+              command(0, 0, 1);
+              set_cfg(near_edge ? 50 : 0, (where == AT_MAX) ? 2 : GATE_FULL, 1'b1, 1'b0);
+              if (where != AT_IDLE) command(!cont_mode, cont_mode, 0);
+              case (where)
+                AT_WAIT: if (near_edge) pulse(1, 0, 0);
+                AT_OPEN: pulse(near_edge, 1, 0);
+                AT_MAX: begin
+                  pulse(near_edge, 1, 0);  // len 1 in the next cycle
+                  idle_cycles(1);  // len 2 = MAX_GATE in the combination cycle
+                end
+                AT_HOLD: begin
+                  pulse(0, 1, 0);
+                  pulse(0, 0, 1);
+                end
+                default: ;
+              endcase
+              in = idle_in();
+              in.clk = combo / 3 % 2;
+              in.start = combo / 6 % 2;
+              in.stop = combo / 12 % 2;
+              in.stop_run = combo / 24 % 2;
+              in.qual = combo / 48 % 2;
+              in.run_single = (run_kind == 1);
+              in.run_cont = (run_kind == 2);
+              cycle_run(in);
+              idle_cycles(2);
+              combos++;
+            end
+      command(0, 0, 1);
+      expect_value("state and input combinations driven", combos, 96 * (2 + 2 * 2 + 2 * 2 * 2 + 1));
+    endtask
+
     // Random: pulse densities that change every few hundred cycles, random commands, configuration changed
     // only while not running, START = STOP phases, rare resets.
     task test_random(int unsigned cycles_total);
@@ -500,6 +548,7 @@ package sg_tests_pkg;
         "commands": test_commands();
         "reset": test_reset();
         "random": test_random(60000);
+        "cross": test_cross();
         default: begin
           $display("unknown test %s", test_name);
           errors++;

@@ -1,6 +1,6 @@
 // Unit bench for sig_gate: one environment at GATE_W 32 and one at GATE_W 4 (MAX_GATE up to 2^GATE_W-1),
 // selected by +gate_w=; each checks every output every cycle against its reference model.
-// Tests (+test=): transitions, window, timeout, fast, commands, reset, random (default), all.
+// Tests (+test=): transitions, window, timeout, fast, commands, reset, cross, random (default).
 module tb_sig_gate;
   import km_bench_pkg::*;
 
