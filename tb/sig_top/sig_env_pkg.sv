@@ -1375,7 +1375,8 @@ package sig_env_pkg;
       rd(REG_CLK_COUNT, data);
       $write("TARGET sig_edges_at_filter_bound clock_period_cycles=%0d edges_in_windows=%0d", 2 * FILTER_LEN,
              tp_edges);
-      $display(" taken=%0d not_taken=%0d last_clk_count=%0d", tp_taken, tp_edges - tp_taken, data);
+      $display(" taken=%0d not_taken=%0d last_clk_count=%0d %0s", tp_taken, tp_edges - tp_taken, data,
+               verdict3(tp_edges > 0, tp_taken == tp_edges));
     endtask
 
     task test_latency();
@@ -1414,8 +1415,11 @@ package sig_env_pkg;
         end
         sig_log::check(last_old < 2 + ((d > 0) ? d : 0),
                        "a GATE_COUNT read at or after the specification's latency returned the old count");
+        // the first cycle whose reads return the new count lies in (latest old, earliest new]
         $write("TARGET sig_stop_to_results_read offset=%0d earliest_read_with_new_count=%0d", d, first_new);
-        $display(" latest_read_with_old_count=%0d (cycles after S)", last_old);
+        $display(" latest_read_with_old_count=%0d (cycles after S) readable_from=%0d..%0d required=4 %0s",
+                 last_old, last_old + 1, first_new,
+                 (first_new <= 4) ? "met" : (last_old + 1 > 4) ? "missed" : "undetermined");
       end
     endtask
 
@@ -1470,13 +1474,28 @@ package sig_env_pkg;
       return met ? "met" : "missed";
     endfunction
 
+    // met / missed, or unmeasured when the run gave the target nothing to measure
+    function string verdict3(bit measured, bit met);
+      return !measured ? "unmeasured" : met ? "met" : "missed";
+    endfunction
+
     task print_targets();
-      longint unsigned glitch_inputs;
-      glitch_inputs = 0;
-      for (int b = 0; b < NUM_CTRL_IN + int'(CHANNELS); b++) if (board.glitches[b] > 0) glitch_inputs++;
+      longint unsigned glitch_inputs, longest_inputs;
+      glitch_inputs  = 0;
+      longest_inputs = 0;
+      for (int b = 0; b < NUM_CTRL_IN + int'(CHANNELS); b++) begin
+        if (board.glitches[b] > 0) glitch_inputs++;
+        if (board.glitches_longest[b] > 0) longest_inputs++;
+      end
+      // zero wrong signatures, with glitches of FILTER_LEN-1 samples on every input in the same run
       $write("TARGET sig_wrong_signatures=%0d checked=%0d gates=%0d", sig_wrong, sig_checked, gates_checked);
-      $display(" glitches=%0d inputs_glitched=%0d/%0d max_glitch=%0d ringing_edges=%0d", board.glitch_total,
-               glitch_inputs, NUM_CTRL_IN + CHANNELS, board.glitch_max, board.ring_total);
+      $write(" glitches=%0d inputs_glitched=%0d/%0d longest_glitch=%0d filter_len_minus_1=%0d",
+             board.glitch_total, glitch_inputs, NUM_CTRL_IN + CHANNELS, board.glitch_len_seen,
+             FILTER_LEN - 1);
+      $display(" inputs_with_longest=%0d/%0d ringing_edges=%0d %0s", longest_inputs, NUM_CTRL_IN + CHANNELS,
+               board.ring_total, verdict3(
+               sig_wrong > 0 || (sig_checked > 0 && longest_inputs == NUM_CTRL_IN + CHANNELS), sig_wrong == 0
+               ));
       if (logical_checked > 0)
         $display("TARGET sig_logical_signatures wrong=%0d checked=%0d", logical_wrong, logical_checked);
       for (int i = 0; i < 16; i++)

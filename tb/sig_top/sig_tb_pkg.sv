@@ -106,6 +106,8 @@ package sig_tb_pkg;
     bit [NUM_IN-1:0] driven[RING];
     int unsigned glitch_left[NUM_IN];
     longint unsigned glitches[NUM_IN];
+    longint unsigned glitches_longest[NUM_IN];  // of FILTER_LEN-1 samples, the longest the filter must remove
+    int unsigned glitch_len_seen;  // longest glitch injected
     longint unsigned glitch_total;
     longint unsigned ring_total;
     longint unsigned bounce_total;
@@ -321,6 +323,8 @@ package sig_tb_pkg;
             glitch_left[b] = len;
             glitches[b]++;
             glitch_total++;
+            if (len == filter_len - 1) glitches_longest[b]++;
+            if (len > glitch_len_seen) glitch_len_seen = len;
           end
         end
         if (glitch_left[b] > 0) begin
