@@ -1,6 +1,6 @@
 // Unit bench for sig_frontend (with a sig_gate behind it for the rate target): environments at CHANNELS 16 /
 // FILTER_LEN 3, CHANNELS 1 / FILTER_LEN 2 and CHANNELS 32 / FILTER_LEN 8, selected by +channels= and
-// +filter_len=. Tests (+test=): random (default), glitch, polarity, offset, reset, bound.
+// +filter_len=. Tests (+test=): random (default), glitch, polarity, offset, reset, bound, registers.
 module tb_sig_frontend;
   import km_bench_pkg::*;
 

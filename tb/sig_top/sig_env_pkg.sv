@@ -1382,7 +1382,7 @@ package sig_env_pkg;
     task test_latency();
       longint first_new, last_old;
       // GATE_COUNT polled back to back, no back-pressure, a random 0/1-cycle gap so that the polls fall on
-      // both cycle parities over the three gates of each offset
+      // different cycle phases over the six gates of each offset
       axi.delay_max = 1;
       axi.ready_pct = 100;
       wr(REG_IRQ_ENABLE, 32'(1 << EV_GATE_DONE));
@@ -1394,7 +1394,7 @@ package sig_env_pkg;
         wr(REG_INPUT_CFG, cfg_word(0, 0, 0, 0, 0, 0, d));
         first_new = -1;
         last_old  = -100;
-        for (int rep = 0; rep < 3; rep++) begin
+        for (int rep = 0; rep < 6; rep++) begin
           clear_events();
           poll_first_new = -1;
           poll_last_old  = -1;
