@@ -1,0 +1,5 @@
+-f rtl/meter/files.f
+tb/common/km_bench_pkg.sv
+tb/meter_top/meter_ref_pkg.sv
+tb/meter_top/meter_tb_pkg.sv
+tb/meter_top/tb_meter_top.sv
