@@ -1,9 +1,10 @@
 # Formal proofs
 
-SymbiYosys proofs of the key control properties of the glitch filter, edge qualifier, pin front end, strobe
-sampler, skew aligner and capture ring, following "Proofs in SymbiYosys: prove mode and PDR" (sections "Prove
-Mode in SymbiYosys", "Engines That Find Helpers Themselves", "When the Step Will Not Pass") and "Properties and
-verdicts" (section "Verdicts").
+SymbiYosys proofs of the key control properties of the monitor (glitch filter, edge qualifier, pin front end,
+strobe sampler, skew aligner, capture ring) and of the companion blocks (the signature analyzer's gate control,
+LFSR bank and signature path; the period and duty meter's divider engine, round-robin arbiter and result FIFO),
+following "Proofs in SymbiYosys: prove mode and PDR" (sections "Prove Mode in SymbiYosys", "Engines That Find
+Helpers Themselves", "When the Step Will Not Pass") and "Properties and verdicts" (section "Verdicts").
 
 ## Running
 
@@ -13,7 +14,7 @@ verdicts" (section "Verdicts").
 `all` (the default) runs every task of every `*.sby` file one after the other, prints one line per task (unit,
 task, mode, status, winning engine, k-induction depth, seconds) and fails on any FAIL or ERROR, and on any
 UNKNOWN or TIMEOUT that `bounded.txt` does not list as bounded with its reason. At present every prove task closes,
-so `bounded.txt` lists none. The whole run takes two to three minutes of wall time on two cores.
+so `bounded.txt` lists none. The whole run takes about four minutes of wall time on two cores.
 
 ## Method
 
@@ -26,6 +27,12 @@ so `bounded.txt` lists none. The whole run takes two to three minutes of wall ti
   start pattern static while armed, armed only from the cycle after a run start (sampler), and for the aligner
   at most one bus cycle per side every 2 x FILTER_LEN core cycles within a run, the specification's rate
   argument. The pin front end and strobe sampler proofs show that rate at their outputs.
+- Signature analyzer gate and result path: reset in step 0, MAX_GATE not zero, never RUN_SINGLE and RUN_CONT
+  together (the register file refuses that write), configuration static while running, a selected channel that
+  exists; the LFSR bank: reset only. Meter divider engine: reset in step 0, a start only while free or in the
+  done cycle, with Q in 1..QUO_W, and never a start and an abort in the same cycle (the divider's start pulse is
+  the engine's abort and blocks its start). The meter arbiter and FIFO: reset only; requests, ready and clear
+  are free, and the FIFO gets pushes while full and pops while empty so that the proof shows it ignores them.
 - Every prove task runs `smtbmc yices` (k-induction, with the helper invariants marked `h_`) and `abc pdr` in
   parallel; SymbiYosys stops at the first conclusive answer, so the table names the engine that won. UNKNOWN is
   neither a pass nor a fail. The helpers were added one at a time from the induction step trace.
@@ -55,10 +62,30 @@ so `bounded.txt` lists none. The whole run takes two to three minutes of wall ti
 | capture ring | no write reaches an unread slot: pre-trigger records stay intact | `prove_depth4/8` | proven |
 | capture ring | writes in ring order; every pre-trigger record written; reads unread slots oldest first | `prove_depth4/8` | proven |
 | capture ring | SRAM port shared (no write with a read grant); `o_rd_avail` = unread records exist | `prove_depth4/8` | proven |
+| sig gate | only the legal transitions; state, continuous flag, gate, open, close and length as the spec's table | `control_w4/w6` | proven |
+| sig gate | no completed gate without a START that opened it, then a STOP; an open needs a START | `control_w4/w6` | proven |
+| sig gate | GATE_TIMEOUT exactly MAX_GATE cycles after the open with no STOP, never missed; close and timeout exclusive | `control_w4/w6` | proven |
+| sig gate | clock decisions: taken edge, CLOCK_FAST edge and the clock count exactly as specified | `clock_w4/w6` | proven |
+| sig LFSR bank | every channel's register equals a bitwise reference LFSR (x^16 + x^12 + x^9 + x^7 + 1) fed the same clear, shift and data (`p_lfsr_equals_reference`) | `prove_ch1/2/32` | proven |
+| sig result path | signature, clock count, gate length and gate count change only after a gate a START opened and a STOP closed | `prove_ch1/2` | proven |
+| sig result path | a completed gate reports the LFSR, count and length of its closing cycle and one more gate (CLEAR first: gate 1); a timeout reports nothing; GATE_DONE and GATE_TIMEOUT events follow close and timeout | `prove_ch1/2` | proven |
+| meter divider engine | at done without overflow, dividend = quotient x divisor + remainder and remainder < divisor (`p_division_identity`, `p_remainder_below_divisor`) | `prove_w4/w5/w6/d8q4/d4q8` | proven |
+| meter divider engine | overflow exactly when dividend >= divisor x 2^Q (zero divisor included), then quotient 2^Q - 1; quotient zero above bit Q-1 | `prove_w4/w5/w6/d8q4/d4q8` | proven |
+| meter divider engine | busy from the edge after a start until done or abort; done exactly in cycle start + 2 x (Q + 1) (`p_done_timing`) | `prove_w4/w5/w6/d8q4/d4q8` | proven |
+| meter arbiter | the grant is the specified round robin: first requester from last+1, last = CHANNELS-1 after reset and clear (`p_grant_round_robin`) | `prove_ch1/2/3/4/8` | proven |
+| meter arbiter | one-hot or zero, only to a requester, only when ready and not clearing, always when ready with a request | `prove_ch1/2/3/4/8` | proven |
+| meter arbiter | no starvation: a channel that keeps requesting sees at most CHANNELS-1 grants to others, so it is granted by the CHANNELS-th grant (`p_no_starvation`) | `prove_ch1/2/3/4/8` | proven |
+| meter FIFO | never overflows: occupancy within DEPTH and equal to the specified queue's count; full and empty follow the count | `prove_depth2/4/8/16` | proven |
+| meter FIFO | no write taken when full: count stays DEPTH (DEPTH-1 with a pop) and the head is kept (`p_full_push_ignored`) | `prove_depth2/4/8/16` | proven |
+| meter FIFO | data order: while not empty the head is the oldest entry not yet popped (`p_head_oldest`) | `prove_depth2/4/8/16` | proven |
 
 Scaling: WIDTH 1 or 2, MAX_PERIOD 15 (and the full 4096 for the qualifier), FILTER_LEN 2 for the aligner's rate
 (the fastest legal rate, so it covers every FILTER_LEN), DEPTH 4 and 8. PERIOD_W, COUNT_W and SKEW_W are the
-package's.
+package's. Signature analyzer: GATE_W 4 and 6 for the gate, CHANNELS 1, 2 and 32 for the LFSR bank,
+CHANNELS 1 and 2 with GATE_W 4 for the result path; MIN_CLOCK_W and SIG_W are the package's. Meter: the divider
+engine at DIVISOR_W x QUO_W = 4 x 4, 5 x 5, 6 x 6, 8 x 4 and 4 x 8 (the block uses 48 x 48), every Q from 1 to
+QUO_W; the arbiter at CHANNELS 1, 2, 3, 4 and 8 (8 is the block's maximum, 3 a non-power of two); the FIFO at
+WIDTH 2 and DEPTH 2, 4, 8 and 16 (every FIFO_DEPTH the specification allows).
 
 ## Results
 
@@ -66,38 +93,69 @@ Last run of `make formal` (wall-clock seconds per task, two engines in parallel 
 
 | unit | task | mode | status | engine that won | k (depth) | s |
 |---|---|---|---|---|---|---|
-| km_capture_ctrl | prove_depth4 | prove | PASS | smtbmc yices k-ind | 4 | 1 |
-| km_capture_ctrl | prove_depth8 | prove | PASS | smtbmc yices k-ind | 4 | 1 |
-| km_capture_ctrl | cover_depth4 | cover | PASS | smtbmc yices | 16 | 2 |
-| km_edge_qualifier | prove | prove | PASS | smtbmc yices k-ind | 4 | 1 |
-| km_edge_qualifier | prove_max4096 | prove | PASS | smtbmc yices k-ind | 4 | 2 |
-| km_edge_qualifier | cover | cover | PASS | smtbmc yices | 24 | 2 |
-| km_glitch_filter | prove_len2 | prove | PASS | abc pdr | - | 1 |
-| km_glitch_filter | prove_len3 | prove | PASS | abc pdr | - | 0 |
-| km_glitch_filter | prove_len8 | prove | PASS | smtbmc yices k-ind | 10 | 1 |
-| km_glitch_filter | cover_len3 | cover | PASS | smtbmc yices | 12 | 1 |
-| km_pin_frontend | prove_len2 | prove | PASS | smtbmc yices k-ind | 8 | 1 |
-| km_pin_frontend | prove_len3 | prove | PASS | abc pdr | - | 1 |
+| km_capture_ctrl | prove_depth4 | prove | PASS | smtbmc yices k-ind | 4 | 0 |
+| km_capture_ctrl | prove_depth8 | prove | PASS | smtbmc yices k-ind | 4 | 0 |
+| km_capture_ctrl | cover_depth4 | cover | PASS | smtbmc yices | 16 | 1 |
+| km_edge_qualifier | prove | prove | PASS | smtbmc yices k-ind | 4 | 0 |
+| km_edge_qualifier | prove_max4096 | prove | PASS | smtbmc yices k-ind | 4 | 0 |
+| km_edge_qualifier | cover | cover | PASS | smtbmc yices | 24 | 0 |
+| km_glitch_filter | prove_len2 | prove | PASS | abc pdr | - | 0 |
+| km_glitch_filter | prove_len3 | prove | PASS | smtbmc yices k-ind | 5 | 0 |
+| km_glitch_filter | prove_len8 | prove | PASS | smtbmc yices k-ind | 10 | 0 |
+| km_glitch_filter | cover_len3 | cover | PASS | smtbmc yices | 12 | 0 |
+| km_pin_frontend | prove_len2 | prove | PASS | smtbmc yices k-ind | 8 | 0 |
+| km_pin_frontend | prove_len3 | prove | PASS | smtbmc yices k-ind | 8 | 0 |
 | km_pin_frontend | cover_len2 | cover | PASS | smtbmc yices | 20 | 0 |
-| km_skew_aligner | control_skew1 | prove | PASS | smtbmc yices k-ind | 6 | 1 |
-| km_skew_aligner | control_skew2 | prove | PASS | smtbmc yices k-ind | 6 | 1 |
+| km_skew_aligner | control_skew1 | prove | PASS | smtbmc yices k-ind | 6 | 0 |
+| km_skew_aligner | control_skew2 | prove | PASS | smtbmc yices k-ind | 6 | 0 |
 | km_skew_aligner | control_skew3 | prove | PASS | smtbmc yices k-ind | 6 | 1 |
-| km_skew_aligner | control_skew4 | prove | PASS | smtbmc yices k-ind | 6 | 1 |
+| km_skew_aligner | control_skew4 | prove | PASS | smtbmc yices k-ind | 6 | 0 |
 | km_skew_aligner | control_skew5 | prove | PASS | smtbmc yices k-ind | 6 | 1 |
 | km_skew_aligner | control_skew6 | prove | PASS | smtbmc yices k-ind | 6 | 1 |
 | km_skew_aligner | control_skew7 | prove | PASS | smtbmc yices k-ind | 6 | 1 |
 | km_skew_aligner | index_skew2 | prove | PASS | smtbmc yices k-ind | 6 | 1 |
 | km_skew_aligner | index_skew4 | prove | PASS | smtbmc yices k-ind | 6 | 1 |
-| km_skew_aligner | data_skew2 | prove | PASS | smtbmc yices k-ind | 6 | 5 |
-| km_skew_aligner | data_skew4 | prove | PASS | smtbmc yices k-ind | 6 | 7 |
-| km_skew_aligner | cover_skew2 | cover | PASS | smtbmc yices | 24 | 6 |
-| km_skew_aligner | cover_skew4 | cover | PASS | smtbmc yices | 24 | 38 |
+| km_skew_aligner | data_skew2 | prove | PASS | smtbmc yices k-ind | 6 | 4 |
+| km_skew_aligner | data_skew4 | prove | PASS | smtbmc yices k-ind | 6 | 11 |
+| km_skew_aligner | cover_skew2 | cover | PASS | smtbmc yices | 24 | 3 |
+| km_skew_aligner | cover_skew4 | cover | PASS | smtbmc yices | 24 | 23 |
 | km_strobe_sampler | prove | prove | PASS | smtbmc yices k-ind | 20 | 0 |
 | km_strobe_sampler | cover | cover | PASS | smtbmc yices | 24 | 0 |
+| meter_arbiter | prove_ch1 | prove | PASS | abc pdr | - | 0 |
+| meter_arbiter | prove_ch2 | prove | PASS | abc pdr | - | 0 |
+| meter_arbiter | prove_ch3 | prove | PASS | abc pdr | - | 0 |
+| meter_arbiter | prove_ch4 | prove | PASS | smtbmc yices k-ind | 2 | 0 |
+| meter_arbiter | prove_ch8 | prove | PASS | smtbmc yices k-ind | 2 | 0 |
+| meter_arbiter | cover_ch4 | cover | PASS | smtbmc yices | 12 | 0 |
+| meter_divider | prove_w4 | prove | PASS | smtbmc yices k-ind | 2 | 1 |
+| meter_divider | prove_w5 | prove | PASS | smtbmc yices k-ind | 2 | 7 |
+| meter_divider | prove_w6 | prove | PASS | smtbmc yices k-ind | 2 | 74 |
+| meter_divider | prove_d8q4 | prove | PASS | smtbmc yices k-ind | 2 | 16 |
+| meter_divider | prove_d4q8 | prove | PASS | smtbmc yices k-ind | 2 | 23 |
+| meter_divider | cover_w4 | cover | PASS | smtbmc yices | 24 | 1 |
+| meter_fifo | prove_depth2 | prove | PASS | abc pdr | - | 0 |
+| meter_fifo | prove_depth4 | prove | PASS | smtbmc yices k-ind | 2 | 0 |
+| meter_fifo | prove_depth8 | prove | PASS | smtbmc yices k-ind | 2 | 1 |
+| meter_fifo | prove_depth16 | prove | PASS | smtbmc yices k-ind | 2 | 6 |
+| meter_fifo | cover_depth4 | cover | PASS | smtbmc yices | 16 | 0 |
+| sig_gate | control_w4 | prove | PASS | abc pdr | - | 0 |
+| sig_gate | control_w6 | prove | PASS | smtbmc yices k-ind | 4 | 1 |
+| sig_gate | clock_w4 | prove | PASS | abc pdr | - | 4 |
+| sig_gate | clock_w6 | prove | PASS | abc pdr | - | 8 |
+| sig_gate | cover_w4 | cover | PASS | smtbmc yices | 24 | 0 |
+| sig_lfsr | prove_ch1 | prove | PASS | smtbmc yices k-ind | 2 | 0 |
+| sig_lfsr | prove_ch2 | prove | PASS | smtbmc yices k-ind | 2 | 0 |
+| sig_lfsr | prove_ch32 | prove | PASS | smtbmc yices k-ind | 2 | 3 |
+| sig_lfsr | cover_ch2 | cover | PASS | smtbmc yices | 24 | 0 |
+| sig_result | prove_ch1 | prove | PASS | smtbmc yices k-ind | 4 | 1 |
+| sig_result | prove_ch2 | prove | PASS | smtbmc yices k-ind | 4 | 0 |
+| sig_result | cover_ch2 | cover | PASS | smtbmc yices | 20 | 0 |
 
 "k-ind" is smtbmc k-induction with the helpers at depth k; for cover tasks the depth is the BMC depth searched
-(every cover was reached within it; the step each one needs is in the task's log). Whole run: 104 s wall time on
-a shared machine. Both kinds of winner appear: the engine that did not answer first was stopped.
+(every cover was reached within it; the step each one needs is in the task's log). Whole run (57 tasks, all
+PASS, `make formal` exit 0): about 245 s wall time on a shared machine, 194 s of it in the tasks. Both kinds of
+winner appear: the engine that did not answer first was stopped. Where both engines close fast, which one answers
+first varies from run to run.
 
 ## Helpers and what is not proven
 
@@ -112,4 +170,32 @@ a shared machine. Both kinds of winner appear: the engine that did not answer fi
   Without them abc pdr alone did not close within 300 s.
 - Capture ring: `h_unread_range` and `h_ring` (the unread slots are the run from the read pointer, ending at the
   write pointer). At DEPTH = 256 neither engine closes within 300 s, so that size is not in the table.
-- Not covered here: comparator, stream readout, registers, monitor control.
+- Sig gate: the clock tasks (`clock_w4/w6`) rely on abc pdr alone: k-induction's step fails at depth 4 with
+  the present helpers (`h_count_le_len` among them), so their PASS is abc pdr's. In the last run abc pdr won
+  `control_w4` and k-induction `control_w6`.
+- Sig result path: the proof covers the gate-to-result path (signature, clock count, gate length, gate count,
+  the two gate events), not the MISMATCH and UNSTABLE masks, the fast-clock count, the previous-signature flag or
+  the selected-channel read-out.
+- Meter divider engine: the first step traces started from an illegal Q (`h_ref_steps`), from a dividend
+  inconsistent with the stored operands (`h_ref_dividend`), and from a quotient left over in the check step
+  (`h_check_operands` includes `quo_r == 0`). With those and the step, shift and remainder mapping (`h_bits`,
+  `h_rem_below`, `h_identity`: quotient so far x divisor + remainder = the dividend bits shifted in) k-induction
+  closes at depth 2. The multiply in the identity sets the cost: 4 x 4 in 1 s, 6 x 6 in 74 s; 7 x 7 (depth 2)
+  was stopped unfinished after 300 s and 8 x 8 (depth 4) timed out at 300 s, abc pdr giving no answer in either,
+  so those sizes are not in the table. The engine is proven at reduced widths only, not at the block's 48 x 48; the
+  widths 4, 6 and 8 of the divisor split the trial subtract as 48 does (low half one bit wider than the high half),
+  5 splits it evenly. The proof is of the engine alone, not of `meter_divider`'s operand selection, sequencing or
+  result registers (their widths are the package's and cannot be scaled).
+- Meter arbiter: `h_last` (the pointer matches the reference) and `h_passed_ahead` (a waiting channel's passed
+  grants plus the channels still ahead of it in the scan are at most CHANNELS-1) make no starvation inductive.
+  The grant count is reset by clear, as START also clears the channels' slots; a channel whose request drops
+  starts counting again.
+- Meter FIFO: `h_pointers` and `h_entry` (each live entry sits at the read pointer plus its age). The FIFO
+  proof shows that a push while full is ignored; that the result unit never pushes while full (it drops and
+  counts the record) is not proven here.
+- Meter concurrent SVA: of the meter properties above, these have no concurrent SVA at the end of their unit
+  yet, so Verilator does not check them: the engine's busy span, done in its cycle (the unit checks only that a
+  done, when it comes, is at the right cycle) and the quotient zero above bit Q-1; the arbiter's exact round-robin order; the
+  FIFO's ignored push while full, its exact count and its data order.
+- Not covered here: comparator, stream readout, registers, monitor control; the signature analyzer's front end
+  and register file; the meter's channel, multiplier, result bank and register file.
