@@ -30,9 +30,10 @@ so `bounded.txt` lists none. The whole run takes about four minutes of wall time
 - Signature analyzer gate and result path: reset in step 0, MAX_GATE not zero, never RUN_SINGLE and RUN_CONT
   together (the register file refuses that write), configuration static while running, a selected channel that
   exists; the LFSR bank: reset only. Meter divider engine: reset in step 0, a start only while free or in the
-  done cycle, with Q in 1..QUO_W, and never a start and an abort in the same cycle (the divider's start pulse is
-  the engine's abort and blocks its start). The meter arbiter and FIFO: reset only; requests, ready and clear
-  are free, and the FIFO gets pushes while full and pops while empty so that the proof shows it ignores them.
+  done cycle, with Q in 1..QUO_W, and never a start and an abort in the same cycle (the divider's start pulse
+  is the engine's abort and blocks its start). The meter arbiter and FIFO: reset only; requests, ready and
+  clear are free, and the FIFO gets pushes while full and pops while empty so that the proof shows it ignores
+  them.
 - Every prove task runs `smtbmc yices` (k-induction, with the helper invariants marked `h_`) and `abc pdr` in
   parallel; SymbiYosys stops at the first conclusive answer, so the table names the engine that won. UNKNOWN is
   neither a pass nor a fail. The helpers were added one at a time from the induction step trace.
@@ -174,18 +175,19 @@ first varies from run to run.
   the present helpers (`h_count_le_len` among them), so their PASS is abc pdr's. In the last run abc pdr won
   `control_w4` and k-induction `control_w6`.
 - Sig result path: the proof covers the gate-to-result path (signature, clock count, gate length, gate count,
-  the two gate events), not the MISMATCH and UNSTABLE masks, the fast-clock count, the previous-signature flag or
-  the selected-channel read-out.
+  the two gate events), not the MISMATCH and UNSTABLE masks, the fast-clock count, the previous-signature flag
+  or the selected-channel read-out.
 - Meter divider engine: the first step traces started from an illegal Q (`h_ref_steps`), from a dividend
   inconsistent with the stored operands (`h_ref_dividend`), and from a quotient left over in the check step
   (`h_check_operands` includes `quo_r == 0`). With those and the step, shift and remainder mapping (`h_bits`,
-  `h_rem_below`, `h_identity`: quotient so far x divisor + remainder = the dividend bits shifted in) k-induction
-  closes at depth 2. The multiply in the identity sets the cost: 4 x 4 in 1 s, 6 x 6 in 74 s; 7 x 7 (depth 2)
-  was stopped unfinished after 300 s and 8 x 8 (depth 4) timed out at 300 s, abc pdr giving no answer in either,
-  so those sizes are not in the table. The engine is proven at reduced widths only, not at the block's 48 x 48; the
-  widths 4, 6 and 8 of the divisor split the trial subtract as 48 does (low half one bit wider than the high half),
-  5 splits it evenly. The proof is of the engine alone, not of `meter_divider`'s operand selection, sequencing or
-  result registers (their widths are the package's and cannot be scaled).
+  `h_rem_below`, `h_identity`: quotient so far x divisor + remainder = the dividend bits shifted in)
+  k-induction closes at depth 2. The multiply in the identity sets the cost: 4 x 4 in 1 s, 6 x 6 in 74 s;
+  7 x 7 (depth 2) was stopped unfinished after 300 s and 8 x 8 (depth 4) timed out at 300 s, abc pdr giving no
+  answer in either, so those sizes are not in the table. The engine is proven at reduced widths only, not at
+  the block's 48 x 48; the widths 4, 6 and 8 of the divisor split the trial subtract as 48 does (low half one
+  bit wider than the high half), 5 splits it evenly. The proof is of the engine alone, not of
+  `meter_divider`'s operand selection, sequencing or result registers (their widths are the package's and
+  cannot be scaled).
 - Meter arbiter: `h_last` (the pointer matches the reference) and `h_passed_ahead` (a waiting channel's passed
   grants plus the channels still ahead of it in the scan are at most CHANNELS-1) make no starvation inductive.
   The grant count is reset by clear, as START also clears the channels' slots; a channel whose request drops
@@ -194,8 +196,8 @@ first varies from run to run.
   proof shows that a push while full is ignored; that the result unit never pushes while full (it drops and
   counts the record) is not proven here.
 - Meter concurrent SVA: of the meter properties above, these have no concurrent SVA at the end of their unit
-  yet, so Verilator does not check them: the engine's busy span, done in its cycle (the unit checks only that a
-  done, when it comes, is at the right cycle) and the quotient zero above bit Q-1; the arbiter's exact round-robin order; the
-  FIFO's ignored push while full, its exact count and its data order.
+  yet, so Verilator does not check them: the engine's busy span, done in its cycle (the unit checks only that
+  a done, when it comes, is at the right cycle) and the quotient zero above bit Q-1; the arbiter's exact
+  round-robin order; the FIFO's ignored push while full, its exact count and its data order.
 - Not covered here: comparator, stream readout, registers, monitor control; the signature analyzer's front end
   and register file; the meter's channel, multiplier, result bank and register file.
