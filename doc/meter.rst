@@ -405,7 +405,8 @@ FIFO and DROPPED
 
 ``meter_fifo`` holds FIFO_DEPTH whole records, including the one being sent. A record valid in cycle *r* is pushed
 at edge *r+1* if the FIFO holds fewer than FIFO_DEPTH records in cycle *r*; otherwise it is dropped: *drop* pulse
-(comb in *r*), DROPPED_COUNT (32 bits, saturating; cleared by START and CLEAR_COUNTERS) from *r+1*. A record whose
+(comb in *r*), DROPPED_COUNT (32 bits, saturating; cleared by START and CLEAR_COUNTERS, clear winning over a
+drop in the same cycle) from *r+1*. A record whose
 last beat is accepted in cycle *r* still counts as held in *r*. The FIFO never overflows; the stream never stalls
 the measurement.
 

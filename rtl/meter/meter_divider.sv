@@ -98,6 +98,7 @@ module meter_divider
     engine_divisor  = '0;
     state_nxt       = state_r;
     res_valid_nxt   = 1'b0;
+    // The four states fill the 2-bit encoding, so the case is complete without a default arm.
     unique case (state_r)
       DIV_IDLE: begin
         if (granted) begin
@@ -134,9 +135,6 @@ module meter_divider
           res_valid_nxt = 1'b1;
           state_nxt     = DIV_IDLE;
         end
-      end
-      default: begin
-        state_nxt = DIV_IDLE;
       end
     endcase
     if (i_start) begin
@@ -238,8 +236,11 @@ module meter_divider
   c_saturated :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     o_res_valid && (o_res.mean_sat || o_res.duty_sat || o_res.freq_sat));
-  c_grant_contended :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) |o_take && !$onehot(i_pending));
+  // Contention needs two channels.
+  if (CHANNELS > 1) begin : g_contended
+    c_grant_contended :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n) |o_take && !$onehot(i_pending));
+  end
 `endif
 
 endmodule
