@@ -76,6 +76,7 @@ module tb_meter_channel;
     longint unsigned dut_oor_pulses;
     longint unsigned dut_stuck_pulses[2];
     longint unsigned dut_overruns;
+    longint unsigned dut_edges[2];  // filtered falls and rises seen on CH_STATUS level
     longint unsigned takes;
     gate_t taken_gates[$];
     longint unsigned op_cycles;
@@ -112,6 +113,7 @@ module tb_meter_channel;
       dut_oor_pulses = 0;
       dut_stuck_pulses = '{0, 0};
       dut_overruns = 0;
+      dut_edges = '{0, 0};
       takes = 0;
       op_cycles = 0;
       clean_level_diffs = 0;
@@ -463,6 +465,19 @@ module tb_meter_channel;
     );
   endfunction
 
+  function automatic string status_text(chan_status_t value);
+    return $sformatf(
+        "state %0d level %0d stuck_level %0d pending %0d counts %0d %0d %0d",
+        value.state,
+        value.level,
+        value.stuck_level,
+        value.pending,
+        value.oor_count,
+        value.overrun_count,
+        value.stuck_count
+    );
+  endfunction
+
   task automatic check_lane(int lane);
     mch_lane l;
     mch_out_t exp;
@@ -501,7 +516,7 @@ module tb_meter_channel;
       );
     if (status[lane] !== exp.status) begin
       fail(lane, $sformatf(
-           "status expected state %0d level %0d stuck_level %0d pending %0d counts %0d %0d %0d, got %p",
+           "status expected state %0d level %0d stuck_level %0d pending %0d counts %0d %0d %0d, got %s",
            exp.status.state,
            exp.status.level,
            exp.status.stuck_level,
@@ -509,7 +524,9 @@ module tb_meter_channel;
            exp.status.oor_count,
            exp.status.overrun_count,
            exp.status.stuck_count,
-           status[lane]
+           status_text(
+               status[lane]
+           )
            ));
     end
     if (pending[lane] !== exp.pending) fail(lane, $sformatf("o_pending expected %0d", exp.pending));
@@ -558,6 +575,7 @@ module tb_meter_channel;
     if (l.cur.rst_n && l.prev_dut_level != dut_level) begin
       l.last_dut_edge = now;
       if (dut_level) l.last_dut_rise = now;
+      l.dut_edges[dut_level]++;
     end
     // the front-end latency: a new level first captured at edge k and held through k+FILTER_LEN-1 is the
     // filtered level from cycle k+FILTER_LEN+1; the input of cycle c is captured at edge c+1
@@ -645,13 +663,17 @@ module tb_meter_channel;
         if (status[lane] !== hold_status[lane] || pending[lane] !== 1'b0 || stuck[lane] !== 1'b0 ||
             oor[lane] !== 1'b0 || overrun[lane] !== 1'b0) begin
           fail(lane, $sformatf(
-               "quiet stretch: status %p pending %0d pulses %0d %0d %0d, expected %p",
-               status[lane],
+               "quiet stretch: %s pending %0d pulses %0d %0d %0d, expected %s",
+               status_text(
+                   status[lane]
+               ),
                pending[lane],
                stuck[lane],
                oor[lane],
                overrun[lane],
-               hold_status[lane]
+               status_text(
+                   hold_status[lane]
+               )
                ));
         end
       end
@@ -1138,6 +1160,52 @@ module tb_meter_channel;
     pulse_stop(l);
   endtask
 
+  // pulses of FILTER_LEN-1 samples (removed), FILTER_LEN and FILTER_LEN+1 samples (passed) at both levels,
+  // counted as filtered edges on CH_STATUS while the channel measures them (a pulse that passes is a period)
+  task automatic test_pulses(mch_lane l);
+    cfg_t c;
+    c = l.default_cfg();
+    c.gate_periods = 2;
+    c.timeout = TIMEOUT_W'(8 * l.filter_len);
+    l.take_mode = TAKE_NOW;
+    set_cfg(l, c);
+    start_clean(l);
+    for (int round = 0; round < 4; round++) begin
+      for (int polarity = 0; polarity < 2; polarity++) begin
+        bit base;
+        longint unsigned edges_before[2];
+        base = 1'(polarity);
+        l.push_run(base, 3 * l.filter_len, 1'b0);
+        wait_drained(l);
+        wait_cycles(l.filter_len + 3);
+        edges_before = l.dut_edges;
+        l.push_run(!base, l.filter_len - 1, 1'b0);
+        l.push_run(base, 3 * l.filter_len, 1'b0);
+        if (round[0]) begin
+          l.push_run(!base, 1, 1'b0);
+          l.push_run(base, 3 * l.filter_len, 1'b0);
+        end
+        wait_drained(l);
+        wait_cycles(l.filter_len + 3);
+        script_expect(l, $sformatf("filtered edges after a pulse of FILTER_LEN-1 at level %0d", !base),
+                      l.dut_edges[0] + l.dut_edges[1] - edges_before[0] - edges_before[1], 0);
+        for (int extra = 0; extra < 2; extra++) begin
+          edges_before = l.dut_edges;
+          l.push_run(!base, l.filter_len + extra, 1'b0);
+          l.push_run(base, 3 * l.filter_len, 1'b0);
+          wait_drained(l);
+          wait_cycles(l.filter_len + 3);
+          script_expect(l, $sformatf("rises after a pulse of FILTER_LEN+%0d at level %0d", extra, !base),
+                        l.dut_edges[1] - edges_before[1], 1);
+          script_expect(l, $sformatf("falls after a pulse of FILTER_LEN+%0d at level %0d", extra, !base),
+                        l.dut_edges[0] - edges_before[0], 1);
+        end
+      end
+    end
+    wait_settled(l);
+    pulse_stop(l);
+  endtask
+
   // random configurations, oscillator segments, take policies, commands and resets
   task automatic test_random(mch_lane l, longint unsigned budget, int unsigned reset_per_million,
                              bit glitchy);
@@ -1221,9 +1289,15 @@ module tb_meter_channel;
       "slot": test_slot(l);
       "startstop": test_startstop(l);
       "long_periods": test_long_periods(l);
+      "pulses": test_pulses(l);
       "reset": test_reset(l);
       "glitch": test_random(l, 400000, 0, 1'b1);
-      default: test_random(l, 400000, 30, 1'b0);
+      "random": test_random(l, 400000, 30, 1'b0);
+      default: begin
+        $display("unknown test %s", test_name);
+        $display("TEST FAILED");
+        $fatal(1, "unknown test");
+      end
     endcase
     // the slot drains and the run ends before the verdict
     l.take_mode = TAKE_NOW;
