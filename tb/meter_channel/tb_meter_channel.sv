@@ -1113,28 +1113,33 @@ module tb_meter_channel;
     pulse_stop(l);
   endtask
 
+  // Periods of about 2^24 cycles. The FILTER_LEN 2 channel, gates of one period: the boundary (2^24-1
+  // squared, 2^24 flagged). The other one, time gates of GATE_TIME 2^24+1: a gate with a period and a high
+  // time above 2^24 (flagged, the high-time sum past 24 bits), then a gate of 2^24-1 and 100 (flag clear,
+  // both squared). Each taken gate is checked against sums worked out here, besides the model.
   task automatic test_long_periods(mch_lane l);
     longint unsigned periods[5];
     longint unsigned highs[5];
-    bit sq_over_expected[5];
+    int unsigned gate_sizes[$];
     longint unsigned square_limit;
     cfg_t c;
+    int unsigned first;
     square_limit = 64'd1 << SQ_IN_W;
-    // the FILTER_LEN 2 channel gets the boundary (2^24-1 squared, 2^24 flagged), the other one a period and a
-    // high time above 2^24 (flagged; the high-time sum past 24 bits), then 2^24-1 (flag cleared for the gate)
-    if (l.filter_len == FILTER_LEN_A) begin
-      periods = '{100, square_limit - 1, square_limit, 100, 100};
-      highs = '{40, square_limit / 2, square_limit - 3, 40, 40};
-      sq_over_expected = '{1'b0, 1'b0, 1'b1, 1'b0, 1'b0};
-    end else begin
-      periods = '{100, square_limit + 30, square_limit - 1, 100, 100};
-      highs = '{40, square_limit + 2, square_limit - 20, 40, 40};
-      sq_over_expected = '{1'b0, 1'b1, 1'b0, 1'b0, 1'b0};
-    end
     l.take_mode = TAKE_NOW;
     c = l.default_cfg();
     c.timeout = TIMEOUT_W'(square_limit * 2);
-    c.gate_periods = 1;
+    if (l.filter_len == FILTER_LEN_A) begin
+      periods = '{100, square_limit - 1, square_limit, 100, 100};
+      highs = '{40, square_limit / 2, square_limit - 3, 40, 40};
+      c.gate_periods = 1;
+      gate_sizes = '{1, 1, 1, 1, 1};
+    end else begin
+      periods = '{100, square_limit + 30, square_limit - 1, 100, 100};
+      highs = '{40, square_limit + 2, square_limit - 20, 40, 40};
+      c.gate_mode = GATE_MODE_TIME;
+      c.gate_time = GATE_TIME_W'(square_limit + 1);
+      gate_sizes = '{2, 2};
+    end
     set_cfg(l, c);
     start_clean(l);
     l.taken_gates.delete();
@@ -1142,20 +1147,35 @@ module tb_meter_channel;
     l.push_run(1'b1, 2 * l.filter_len, 1'b0);
     wait_drained(l);
     wait_settled(l);
-    script_expect(l, "long-period gates taken", l.taken_gates.size(), 5);
-    foreach (periods[index]) begin
-      if (index < l.taken_gates.size()) begin
+    script_expect(l, "long-period gates taken", l.taken_gates.size(), gate_sizes.size());
+    first = 0;
+    foreach (gate_sizes[number]) begin
+      if (number < l.taken_gates.size()) begin
         gate_t got;
-        got = l.taken_gates[index];
-        script_expect(l, $sformatf("SQ_OVER of a period of %0d", periods[index]), got.sq_over,
-                      sq_over_expected[index]);
-        script_expect(l, $sformatf("SUM_PERIOD of a period of %0d", periods[index]), got.sum_period,
-                      periods[index]);
-        script_expect(l, $sformatf("SUM_HIGH of a period of %0d", periods[index]), got.sum_high,
-                      highs[index]);
-        script_expect(l, $sformatf("SUM_SQ of a period of %0d", periods[index]), got.sum_sq,
-                      sq_over_expected[index] ? 64'hFFFF_FFFF_FFFF_FFFF : periods[index] * periods[index]);
+        longint unsigned sum_period;
+        longint unsigned sum_high;
+        longint unsigned sum_sq;
+        bit sq_over;
+        got = l.taken_gates[number];
+        sum_period = 0;
+        sum_high = 0;
+        sum_sq = 0;
+        sq_over = 1'b0;
+        for (int index = int'(first); index < int'(first + gate_sizes[number]); index++) begin
+          sum_period += periods[index];
+          sum_high += highs[index];
+          if (periods[index] >= square_limit) sq_over = 1'b1;
+          else sum_sq += periods[index] * periods[index];
+        end
+        if (sq_over) sum_sq = 64'hFFFF_FFFF_FFFF_FFFF;
+        script_expect(l, $sformatf("PERIOD_COUNT of long-period gate %0d", number), got.period_count,
+                      gate_sizes[number]);
+        script_expect(l, $sformatf("SQ_OVER of long-period gate %0d", number), got.sq_over, sq_over);
+        script_expect(l, $sformatf("SUM_PERIOD of long-period gate %0d", number), got.sum_period, sum_period);
+        script_expect(l, $sformatf("SUM_HIGH of long-period gate %0d", number), got.sum_high, sum_high);
+        script_expect(l, $sformatf("SUM_SQ of long-period gate %0d", number), got.sum_sq, sum_sq);
       end
+      first += gate_sizes[number];
     end
     pulse_stop(l);
   endtask
