@@ -888,11 +888,12 @@ module tb_meter_channel;
   // stops of exactly TIMEOUT (no stuck) and TIMEOUT+1 (stuck) at both levels, in WAIT and OPEN, with a closed
   // gate still in the pipeline, at TIMEOUT 1; each checked by count besides the model
   task automatic test_stuck(mch_lane l);
-    longint unsigned timeouts[3];
+    longint unsigned timeouts[4];
     cfg_t c;
     l.take_mode = TAKE_DELAY;
     l.take_delay_max = 30;
-    timeouts = '{40, 2 * l.filter_len + 1, 1};
+    // 2^20+3: the quiet count well past its low bits (the stops run through the bench's quiet-stretch path)
+    timeouts = '{40, 2 * l.filter_len + 1, 1, (64'd1 << 20) + 3};
     foreach (timeouts[index]) begin
       longint unsigned timeout;
       longint unsigned high_before;
@@ -1398,7 +1399,11 @@ module tb_meter_channel;
     cycle = 0;
     compare_clean = (test_name == "glitch");
     // the cycle watchdog of this test: far above its length, far below the bench clock's
-    cycle_limit = (test_name == "long_periods") ? 40_000_000 : 4_000_000;
+    case (test_name)
+      "long_periods": cycle_limit = 40_000_000;
+      "stuck": cycle_limit = 12_000_000;
+      default: cycle_limit = 4_000_000;
+    endcase
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       lanes[lane] = new(filter_lens[lane], {32'(seed), 32'h6d63_6800 + 32'(lane)});
       lanes[lane].cur.rst_n = 1'b0;
