@@ -126,6 +126,13 @@ package meter_ref_pkg;
     ref_record_t pushed;
     bit pushed_valid;
     longint unsigned n_stuck, n_oor, n_overrun, n_drop, n_result, n_close, n_abandon;
+    // corner cases the specification names, counted where they occur
+    longint unsigned n_take_close;  // a take and a close of one channel in one cycle (no overrun)
+    longint unsigned n_grant_multi;  // a grant while more than one channel is pending
+    longint unsigned n_drop_last_beat;  // a record dropped in the cycle the head's last beat leaves
+    longint unsigned n_result_at_start;  // a result whose valid cycle is a start cycle (discarded)
+    longint unsigned n_abort;  // a division aborted by START
+    longint unsigned n_set_and_clear;  // an event set and cleared by software in one cycle (set wins)
     string log_prefix;
 
     function new(int unsigned channels, int unsigned filter_len, longint unsigned clk_hz,
@@ -508,8 +515,10 @@ package meter_ref_pkg;
 
       // ---- divider: result valid in g+199, grant when idle and not a start cycle
       res_v = 0;
+      if (div_active && start_p && c != div_grant + DIV_LATENCY) n_abort++;
       if (div_active && c == div_grant + DIV_LATENCY) begin
         div_active = 0;
+        if (start_p) n_result_at_start++;
         if (!start_p) begin
           res_v = 1;
           res.channel = CHAN_W'(div_channel);
@@ -531,6 +540,9 @@ package meter_ref_pkg;
           end
         end
         if (grant >= 0) begin
+          int others = 0;
+          for (int ch = 0; ch < CHANNELS; ch++) others += pending[ch];
+          if (others > 1) n_grant_multi++;
           take[grant] = 1;
           div_active = 1;
           div_grant = c;
@@ -552,6 +564,7 @@ package meter_ref_pkg;
           continue;
         end
         overrun_p[ch] = close_p[ch] && pending[ch] && !take[ch];
+        if (close_p[ch] && take[ch]) n_take_close++;
         if (close_p[ch]) begin
           slot[ch] = close_g[ch];
           pending[ch] = 1;
@@ -662,7 +675,10 @@ package meter_ref_pkg;
         if (fifo.size() < FIFO_DEPTH) begin
           pushed = make_record(res.channel, res, res_e0, res_en);
           pushed_valid = 1;
-        end else drop_pulse = 1;
+        end else begin
+          drop_pulse = 1;
+          if (accept && beat_idx == REC_BEATS - 1) n_drop_last_beat++;
+        end
       end
       if (accept) begin
         if (beat_idx == REC_BEATS - 1) begin
@@ -702,6 +718,7 @@ package meter_ref_pkg;
       n_overrun += overrun_pulse_any;
       n_drop += drop_pulse;
       n_result += res_v;
+      if (|(src & ev_clear_p) && !start_p) n_set_and_clear++;
       if (start_p) events = 0;
       else events = (events & ~ev_clear_p) | src;
 

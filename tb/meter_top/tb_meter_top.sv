@@ -103,6 +103,8 @@ module tb_meter_top #(
   int unsigned bg_read_pct;  // chance per idle cycle of a background read of a random register
   bit test_reading;
   bit measure_enable = 1;  // off where the input is faster than the filter passes
+  bit ready_window;  // TREADY high exactly in cycles window_from .. window_to (the corner test)
+  longint window_from, window_to;
   // targets
   // measured quotients against the true values: 0 MEAN, 1 FREQ, 2 DUTY
   real worst_err[3], worst_bound[3], worst_ratio[3];
@@ -335,6 +337,7 @@ module tb_meter_top #(
       axi.start_read(random_reg_addr());
     axi.drive();
     sink.drive();
+    if (ready_window) sink.tready = cyc >= window_from && cyc <= window_to;
     rst_n = drv_rst_n;
     osc_in = levels;
     axil_awvalid = axi.awvalid;
@@ -1034,6 +1037,193 @@ module tb_meter_top #(
     read_all();
   endtask
 
+  // Exact periods: every channel runs 200 core cycles, duty 1/2, transitions half a cycle off the sampling
+  // edges, so every edge gap is exactly 100 cycles. Expected bank values are the specification's formulas
+  // on those numbers: the limits at the period itself, TIMEOUT at the gap and one below it, GATE_TIME at a
+  // whole number of periods and one above.
+  task automatic read_bank(int ch, output bit [31:0] bank_v[32]);
+    for (int k = 0; k < 32; k++) begin
+      if (k <= 'h44 / 4 || (k >= 'h60 / 4 && k <= 'h6C / 4)) rd_val(bank_addr(ch, 7'(k * 4)), bank_v[k]);
+      else bank_v[k] = 0;
+    end
+  endtask
+
+  task automatic test_exact();
+    localparam int unsigned PERIOD = 200;
+    bit [31:0] b[32];
+    longint unsigned freq;
+    meter_osc exact_osc;
+    sink.mode = READY_RANDOM;
+    configure(GATE_MODE_PERIODS, 5, 1000, PERIOD / 2, PERIOD, PERIOD, all_en);
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      exact_osc =
+          new(64'(seed) + 64'(ch), real'(PERIOD) * CLK_PS, 0.5, real'(cyc + 20 + 7 * ch) * CLK_PS + 1250.0);
+      keep_rises(ch, exact_osc);
+    end
+    // periods mode, LOW_LIMIT = HIGH_LIMIT = P and TIMEOUT = the gap: no oor, no stuck
+    cmd(3'b001);
+    wait_results(2, all_en, 20000);
+    cmd(3'b010);
+    drain(20000);
+    freq = (longint'(CLK_HZ) * 5 * 16) / (5 * PERIOD);
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      read_bank(ch, b);
+      check(
+          b[BK_PERIOD_COUNT/4] == 5 && b[BK_SUM_PERIOD_LO/4] == 5 * PERIOD && b[BK_SUM_PERIOD_HI/4] == 0 &&
+                b[BK_SUM_HIGH_LO/4] == 5 * PERIOD / 2 && b[BK_SUM_HIGH_HI/4] == 0 &&
+                b[BK_SUM_SQ_LO/4] == 5 * PERIOD * PERIOD && b[BK_SUM_SQ_HI/4] == 0,
+          $sformatf(
+          "channel %0d exact gate: count %0d sum %0d high %0d sq %0d",
+          ch,
+          b[BK_PERIOD_COUNT/4],
+          b[BK_SUM_PERIOD_LO/4],
+          b[BK_SUM_HIGH_LO/4],
+          b[BK_SUM_SQ_LO/4]
+          ));
+      check(
+          b[BK_MIN_PERIOD/4] == PERIOD && b[BK_MAX_PERIOD/4] == PERIOD && b[BK_MIN_HIGH/4] == PERIOD / 2 &&
+                b[BK_MAX_HIGH/4] == PERIOD / 2,
+          $sformatf("channel %0d exact gate: extremes", ch));
+      check(
+          b[BK_MEAN_LO/4] == PERIOD << 16 && b[BK_MEAN_HI/4] == 0 && b[BK_DUTY/4] == 32'h8000 &&
+                b[BK_FREQ/4] == 32'(freq) && b[BK_FLAGS/4] == 0,
+          $sformatf(
+          "channel %0d exact gate: MEAN 0x%0h DUTY 0x%0h FREQ %0d (expected %0d) FLAGS 0x%0h",
+          ch,
+          b[BK_MEAN_LO/4],
+          b[BK_DUTY/4],
+          b[BK_FREQ/4],
+          freq,
+          b[BK_FLAGS/4]
+          ));
+      check(b[BK_OOR_COUNT/4] == 0 && b[BK_STUCK_COUNT/4] == 0, $sformatf(
+            "channel %0d: OOR_COUNT %0d STUCK_COUNT %0d with the limits at P and TIMEOUT at the gap",
+            ch,
+            b[BK_OOR_COUNT/4],
+            b[BK_STUCK_COUNT/4]
+            ));
+    end
+    // time mode: GATE_TIME of three whole periods closes at the third rise, one cycle more at the fourth
+    for (int extra = 0; extra < 2; extra++) begin
+      configure(GATE_MODE_TIME, 1, 3 * PERIOD + extra, PERIOD / 2, 0, 32'hFFFF_FFFF, all_en);
+      cmd(3'b001);
+      wait_results(2, all_en, 20000);
+      cmd(3'b010);
+      drain(20000);
+      for (int ch = 0; ch < CHANNELS; ch++) begin
+        read_bank(ch, b);
+        check(b[BK_PERIOD_COUNT/4] == 3 + extra && b[BK_SUM_PERIOD_LO/4] == (3 + extra) * PERIOD, $sformatf(
+              "channel %0d: GATE_TIME %0d gave %0d periods, %0d cycles",
+              ch,
+              3 * PERIOD + extra,
+              b[BK_PERIOD_COUNT/4],
+              b[BK_SUM_PERIOD_LO/4]
+              ));
+      end
+    end
+    // TIMEOUT one below the gap: a stuck pulse after every edge, no gate ever completes
+    configure(GATE_MODE_PERIODS, 1, 1000, PERIOD / 2 - 1, 0, 32'hFFFF_FFFF, all_en);
+    cmd(3'b001);
+    wait_cycles(3000);
+    cmd(3'b010);
+    drain(20000);
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      read_bank(ch, b);
+      check(b[BK_STUCK_COUNT/4] >= 25 && b[BK_RESULT_COUNT/4] == 0, $sformatf(
+            "channel %0d: TIMEOUT one below the edge gap gave STUCK_COUNT %0d and %0d results over 30 gaps",
+            ch,
+            b[BK_STUCK_COUNT/4],
+            b[BK_RESULT_COUNT/4]
+            ));
+    end
+    // the limits one cycle inside P from either side: every period out of range, still measured
+    for (int side = 0; side < 2; side++) begin
+      configure(GATE_MODE_PERIODS, 2, 1000, PERIOD / 2, side ? 0 : PERIOD + 1,
+                side ? PERIOD - 1 : 32'hFFFF_FFFF, all_en);
+      cmd(3'b001);
+      wait_results(2, all_en, 20000);
+      cmd(3'b010);
+      drain(20000);
+      for (int ch = 0; ch < CHANNELS; ch++) begin
+        read_bank(ch, b);
+        check(
+            b[BK_FLAGS/4] == (1 << FLAG_OOR) && b[BK_OOR_COUNT/4] >= 4 && b[BK_SUM_PERIOD_LO/4] == 2 * PERIOD,
+            $sformatf(
+            "channel %0d: limits just inside P: FLAGS 0x%0h OOR_COUNT %0d",
+            ch,
+            b[BK_FLAGS/4],
+            b[BK_OOR_COUNT/4]
+            ));
+      end
+    end
+    read_all();
+  endtask
+
+  // A write started in cycle `at` with no master delay: with the slave ready it is performed at the edge that
+  // ends that cycle, so a CMD bit pulses, or an EVENTS clear takes effect, in cycle at+1
+  task automatic wr_at(bit [31:0] addr, bit [31:0] data, longint at);
+    int saved = axi.max_delay;
+    while (axi.w_busy) @(cycle_ev);
+    while (cyc < at) @(cycle_ev);
+    axi.max_delay = 0;
+    axi.start_write(addr, data, 4'hF);
+    axi.max_delay = saved;
+    while (axi.w_busy) @(cycle_ev);
+  endtask
+
+  // wait for a division that starts from now on; returns its grant cycle
+  task automatic next_grant(output longint grant, input longint limit);
+    longint t0 = cyc;
+    longint old_grant = model.div_active ? model.div_grant : -1;
+    while (!(model.div_active && model.div_grant != old_grant) && cyc - t0 < limit) @(cycle_ev);
+    check(model.div_active && model.div_grant != old_grant, "corners: no division started");
+    grant = model.div_grant;
+  endtask
+
+  // Three corners the specification states to the cycle, each hit by sweeping the bench's timing over a few
+  // cycles around its target (the model predicts every attempt, hit or not, and counts the hits):
+  // a record due in the cycle the head's last beat leaves a full FIFO (still counts as held: dropped);
+  // an EVENTS clear in the cycle RESULT is set (the set wins); START in a result's valid cycle (discarded).
+  task automatic test_corners();
+    longint grant;
+    for (int ch = 0; ch < CHANNELS; ch++) set_osc(ch, freq_list[2+ch%2] * (1.0 + 0.01 * ch), 0.5, 100.0);
+    configure(GATE_MODE_PERIODS, 3, 1000, 100000, 0, 32'hFFFF_FFFF, all_en);
+    wr_expect(32'(REG_IRQ_ENABLE), 32'h1F, RESP_OKAY);
+    // full FIFO, TREADY high for exactly one record's 16 beats, the last one at r-1, r or r+1
+    sink.mode = READY_LOW;
+    ready_window = 1;
+    window_from = 0;
+    window_to = -1;
+    cmd(3'b001);
+    for (int attempt = 0; attempt < 6; attempt++) begin
+      longint t0 = cyc;
+      while (model.fifo.size() < FIFO_DEPTH && cyc - t0 < 20000) @(cycle_ev);
+      next_grant(grant, 20000);
+      window_to   = grant + DIV_LATENCY + attempt % 3 - 1;
+      window_from = window_to - (REC_BEATS - 1);
+      while (cyc <= window_to) @(cycle_ev);
+    end
+    check(model.n_drop_last_beat > 0, "corners: no record came due as the last beat of a full FIFO left");
+    ready_window = 0;
+    sink.mode = READY_ALWAYS;
+    // W1C of RESULT started from the result's valid cycle back to four cycles before it
+    for (int attempt = 0; attempt < 5; attempt++) begin
+      next_grant(grant, 20000);
+      wr_at(32'(REG_EVENTS), 32'h1F, grant + DIV_LATENCY - attempt);
+    end
+    check(model.n_set_and_clear > 0, "corners: no EVENTS clear in the cycle an event was set");
+    // STOP during a division, then START started from the cycle before its valid cycle back to five before
+    for (int attempt = 0; attempt < 5; attempt++) begin
+      next_grant(grant, 20000);
+      cmd(3'b010);
+      wr_at(32'(REG_CMD), 32'h1, grant + DIV_LATENCY - 1 - attempt);
+    end
+    check(model.n_result_at_start > 0, "corners: no START in the valid cycle of a result");
+    cmd(3'b010);
+    drain(20000);
+    read_all();
+  endtask
+
   // The watch crystal over long gates, on every channel at once: 256 periods (3.1 million cycles), then a
   // 10 ms time gate (4 million cycles, about 330 periods). A gate of the 65536 periods of the specification's
   // range at 32.768 kHz is 2 s of crystal time, 8e8 core cycles, far beyond the per-test limit: the 65536-
@@ -1106,12 +1296,18 @@ module tb_meter_top #(
       "random": test_random();
       "sq_over": test_sq_over();
       "long_32k": test_long_32k();
+      "exact": test_exact();
+      "corners": test_corners();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     wait_cycles(4);
     $display("model: results %0d closes %0d stuck %0d oor %0d overrun %0d drop %0d abandoned %0d records %0d",
              model.n_result, model.n_close, model.n_stuck, model.n_oor, model.n_overrun, model.n_drop,
              model.n_abandon, sink.n_records);
+    $write("corners: take with close %0d, grant with several pending %0d, drop at the last beat %0d, ",
+           model.n_take_close, model.n_grant_multi, model.n_drop_last_beat);
+    $display("result in a start cycle %0d, division aborted %0d, event set and cleared %0d",
+             model.n_result_at_start, model.n_abort, model.n_set_and_clear);
     if (measure_enable) begin
       string names[3] = '{"mean_error", "freq_error", "duty_error"};
       string qty_unit[3] = '{"_cycles", "_hz", ""};
