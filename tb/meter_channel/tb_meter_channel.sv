@@ -1347,6 +1347,11 @@ module tb_meter_channel;
         $display(
             "TARGET meter_channel FILTER_LEN=%0d filtered level differing from the glitch-free input's: %0d",
             l.filter_len, l.clean_level_diffs);
+        // the targets are zero: a missed one fails the test
+        if (l.false_events != 0 || l.clean_level_diffs != 0 || l.glitches == 0) begin
+          errors++;
+          $display("FILTER_LEN=%0d: glitch target missed or no glitch injected", l.filter_len);
+        end
       end
       if (l.filter_edges > 0)
         $display(
@@ -1354,6 +1359,11 @@ module tb_meter_channel;
             l.filter_len,
             (l.filter_edges_ok == l.filter_edges) ? "all" : "NOT all"
         );
+      if (l.filter_edges_ok != l.filter_edges) begin
+        errors++;
+        $display("FILTER_LEN=%0d: %0d of %0d clean input edges not at the specified front-end latency",
+                 l.filter_len, l.filter_edges - l.filter_edges_ok, l.filter_edges);
+      end
       if (l.oor_delay_max >= 0)
         $display(
             "TARGET meter_channel FILTER_LEN=%0d rise to oor pulse (spec 1): %0d..%0d cycles",
