@@ -206,6 +206,25 @@ module meter_div_engine #(
     i_start |-> i_steps >= STEP_W'(1) && i_steps <= STEP_W'(QUO_W));
   a_done_timing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |-> cycles_r == 2 * (int'(steps_r) + 1));
+  // ... and a division that is not aborted does reach its end at that cycle.
+  a_done_arrives :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    busy_r && cycles_r == 2 * (int'(steps_r) + 1) |-> o_done);
+  // Busy exactly while a division is in progress: from the edge after a start until the edge after its end or
+  // an abort.
+  a_busy_after_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start && !i_abort |=> o_busy);
+  a_busy_holds :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_busy && !o_done && !i_abort |=> o_busy);
+  a_idle_after_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done && !i_start |=> !o_busy);
+  a_idle_after_abort :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_abort |=> !o_busy);
+  a_idle_holds :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_busy && !i_start |=> !o_busy);
+  // The quotient has Q bits: zero above bit Q-1.
+  a_quotient_width :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |-> (o_quotient & ~sat_mask_r) == '0);
 `endif
 
 endmodule
