@@ -78,6 +78,35 @@ module meter_arbiter
   // Work conserving: ready with a request always grants.
   a_grant_if_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ready && !i_clear && |i_request |-> |o_grant);
+  // The order itself: a shadow of the last grant, and the first requester in the order last+1 .. last+CHANNELS
+  // (modulo CHANNELS), granted only when ready and not cleared.
+  int unsigned                shadow_last_r;
+  logic        [CHANNELS-1:0] expected_grant;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      shadow_last_r <= CHANNELS - 1;
+    end else begin
+      for (int unsigned chan = 0; chan < CHANNELS; chan++) begin
+        if (o_grant[chan]) begin
+          shadow_last_r <= chan;
+        end
+      end
+    end
+  end
+  always_comb begin
+    logic [IDX_W-1:0] chan_index;
+    expected_grant = '0;
+    // Scanned from the far end, so the requester nearest after the last grant is the one that stays.
+    for (int unsigned step = CHANNELS; step >= 1; step--) begin
+      chan_index = IDX_W'((shadow_last_r + step) % CHANNELS);
+      if (i_request[chan_index]) begin
+        expected_grant             = '0;
+        expected_grant[chan_index] = i_ready && !i_clear;
+      end
+    end
+  end
+  a_grant_round_robin :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_grant == expected_grant);
   // No starvation: a waiting channel sees at most CHANNELS-1 grants to others before its own.
   for (genvar chan = 0; chan < CHANNELS; chan++) begin : g_no_starve
     a_no_starvation :
