@@ -75,6 +75,39 @@ module meter_fifo #(
   // The head does not change unless it is popped (an entry is written only into a free slot).
   a_head_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_empty && !i_pop |=> $stable(o_head));
+  // A push into a full FIFO is not taken: the count stays (DEPTH - 1 with a pop) and the head is kept.
+  a_full_push_ignored :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_full && i_push && !i_pop |=> o_full && $stable(
+      o_head
+  ));
+  a_full_push_pop_ignored :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_full && i_push && i_pop |=> o_count == COUNT_W'(DEPTH - 1));
+  // Order and occupancy against a shadow queue of the accepted entries: the count is the accepted pushes less
+  // the accepted pops since reset, and the head is the oldest entry.
+  logic        [WIDTH-1:0] shadow_q     [$];
+  logic        [WIDTH-1:0] shadow_head;
+  int unsigned             shadow_count;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      shadow_q.delete();
+    end else begin
+      if (i_pop && shadow_q.size() > 0) begin
+        void'(shadow_q.pop_front());
+      end
+      if (i_push && shadow_q.size() < DEPTH) begin
+        shadow_q.push_back(i_data);
+      end
+    end
+  end
+  always_comb begin
+    shadow_count = shadow_q.size();
+    shadow_head  = (shadow_q.size() > 0) ? shadow_q[0] : '0;
+  end
+  a_count_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(o_count) == int'(shadow_count));
+  a_head_oldest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_empty |-> o_head == shadow_head);
 `endif
 
 endmodule
