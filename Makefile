@@ -134,3 +134,15 @@ gatesim_reset: gate_netlist
 	  > $(BUILD)/gate_reset.build.log 2>&1 || { grep -v 'ifnone with an edge' $(BUILD)/gate_reset.build.log; exit 1; }
 	vvp -n $(BUILD)/gate_reset/tb_gate_reset.vvp > $(BUILD)/gate_reset.log 2>&1; rc=$$?; \
 	  cat $(BUILD)/gate_reset.log; [ $$rc -eq 0 ] && $(call GATE_VERDICT,$(BUILD)/gate_reset.log)
+
+# Mutation run: deliberate one-line RTL faults (tests/cases/mutants.tsv, table in tests/mutants.md), each applied
+# to its own copy of the RTL in $(BUILD)/mutants/<id>, built with the bench flags above and run on its test lines,
+# or checked with eqy against the unmodified RTL (tests/equiv/); the unmodified benches it names are built as for
+# make test and must pass the same lines. MUTANTS="<id> ..." runs only those.
+MUT_LIST     := tests/cases/mutants.tsv
+MUT_BENCHES  := $(sort $(filter-out eqy,$(shell awk -F'\t' '!/^\#/ && NF > 6 { print $$6 }' $(MUT_LIST))))
+MUTANTS      ?=
+.PHONY: mutants
+mutants:
+	$(MAKE) -j$(JOBS) $(foreach b,$(MUT_BENCHES),$(BUILD)/$(b)/Vtb_$(b))
+	VERILATOR="$(VERILATOR)" VFLAGS="$(TB_VFLAGS)" tests/mutants.sh run $(BUILD) $(JOBS) $(MUT_LIST) $(MUTANTS)

@@ -56,6 +56,12 @@ module tb_strobe_sampler;
   int              seed;
   int unsigned     next_offset;
   int unsigned     accept_gap;
+  // reset in operation: one reset in reset_odds+1 cycles; with reset_armed the armed input stays high through
+  // the reset and the run goes on after it
+  int unsigned     reset_odds;
+  bit              reset_armed;
+  longint unsigned armed_resets;
+  longint unsigned reset_strobes;
 
   km_bench_clock #(.WATCHDOG_CYCLES(WATCHDOG_CYCLES)) u_clock (.o_clk(clk));
 
@@ -104,6 +110,8 @@ module tb_strobe_sampler;
   task automatic cycle_step(bit rst_n_next, bit run_start_next, bit armed_next, bit accept_next);
     @(posedge clk);
     cycle++;
+    // a strobe due in a reset cycle: reset clears the control state, so it never becomes a bus cycle
+    if (!rst_n && armed && ((offset == 0) ? accept : model.accept_line[offset])) reset_strobes++;
     model.step(rst_n, run_start, armed, offset, accept, accept_viol, pins, stamp);
     if (!rst_n) checking = 1'b1;
     prev_armed = armed;
@@ -144,7 +152,12 @@ module tb_strobe_sampler;
       end
       accept_gap = $urandom_range(3);
       for (int unsigned index = 0; index < run_len; index++) begin
-        if (with_reset && $urandom_range(1999) == 0) begin
+        if (with_reset && $urandom_range(reset_odds) == 0) begin
+          if (reset_armed) begin
+            armed_resets++;
+            repeat ($urandom_range(2, 1)) cycle_step(1'b0, 1'b0, 1'b1, next_accept(max_gap));
+            continue;
+          end
           repeat ($urandom_range(3, 1)) cycle_step(1'b0, 1'b0, 1'b0, 1'(($urandom_range(1))));
           break;
         end
@@ -168,6 +181,10 @@ module tb_strobe_sampler;
     prev_armed = 1'b0;
     accept_gap = 0;
     next_offset = 0;
+    reset_odds = 1999;
+    reset_armed = 1'b0;
+    armed_resets = 0;
+    reset_strobes = 0;
     rst_n = 1'b0;
     run_start = 1'b0;
     armed = 1'b0;
@@ -183,11 +200,21 @@ module tb_strobe_sampler;
       "offset15": run_runs(60, 15, 20, 1'b0);
       "long": run_runs(80, -1, 4, 1'b0);  // periods of 2..5 cycles, offsets up to 15: several in flight
       "random": run_runs(300, -1, 24, 1'b1);
+      "reset_armed": begin
+        reset_odds  = 40;
+        reset_armed = 1'b1;
+        run_runs(60, -1, 6, 1'b1);
+      end
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     repeat (20) cycle_step(1'b1, 1'b0, 1'b0, 1'b0);
     if (model.strobes == 0) fail("scenario not exercised: no strobe");
     if (test_name == "long" && model.in_flight_max < 3) fail("scenario not exercised: offset beyond period");
+    if (test_name == "reset_armed") begin
+      $display("resets with the armed input high %0d, strobes due in a reset cycle %0d", armed_resets,
+               reset_strobes);
+      if (reset_strobes == 0) fail("scenario not exercised: no strobe due in a reset cycle");
+    end
     finish_test();
   end
 
