@@ -16,6 +16,7 @@ package meter_tb_pkg;
     int unsigned glitch_pct;  // chance per phase of one glitch
     real glitch_max_ps;  // longest glitch (FILTER_LEN-1 samples at most)
     real glitch_margin_ps;  // glitches keep this far from the phase's edges
+    bit glitch_fixed;  // every glitch glitch_max_ps long
     real stuck_from_ps;  // stuck window: no transition in [stuck_from_ps, stuck_until_ps)
     real stuck_until_ps;
     bit stuck_level;
@@ -82,7 +83,7 @@ package meter_tb_pkg;
       if (glitch_pct == 0 || room <= 0 || (rng.rnd32() % 100) >= glitch_pct) return;
       at  = t0 + glitch_margin_ps + urand() * room;
       len = 1.0 + urand() * (glitch_max_ps - 1.0);
-      if (rng.chance(30)) len = glitch_max_ps;
+      if (glitch_fixed || rng.chance(30)) len = glitch_max_ps;
       push(at, !v);
       push(at + len, v);
       n_glitches++;

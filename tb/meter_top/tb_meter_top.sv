@@ -102,7 +102,8 @@ module tb_meter_top #(
   bit [31:0] exp_rdata[$];
   int unsigned bg_read_pct;  // chance per idle cycle of a background read of a random register
   bit test_reading;
-  bit measure_enable = 1;  // off where the input is faster than the filter passes
+  bit measure_enable = 1;  // off where the filter is meant to move or merge edges
+  string measure_off_reason = "";
   bit ready_window;  // TREADY high exactly in cycles window_from .. window_to (the corner test)
   longint window_from, window_to;
   // targets
@@ -927,9 +928,42 @@ module tb_meter_top #(
         false_stuck, false_oor, glitches, full, FILTER_LEN - 1, CHANNELS);
   endtask
 
+  // The counterpart of the glitch test: glitches of exactly FILTER_LEN samples pass the filter as a short
+  // pulse, and the same limits and TIMEOUT then report OUT_OF_RANGE (so the glitch test's zero can fail)
+  task automatic test_glitch_pass();
+    bit [31:0] v;
+    longint unsigned oor_total = 0;
+    real pmin = 1.0e30, pmax = 0;
+    measure_enable = 0;
+    measure_off_reason = "glitches of FILTER_LEN samples pass the filter and add edges";
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      set_osc(ch, (ch % 2) ? 3.579545e6 : 1.8432e6, 0.5, 100.0);
+      set_glitches(ch, 20);
+      osc[ch].glitch_max_ps = real'(FILTER_LEN) * CLK_PS;
+      osc[ch].glitch_fixed  = 1;
+      if (period_cycles(ch) < pmin) pmin = period_cycles(ch);
+      if (period_cycles(ch) > pmax) pmax = period_cycles(ch);
+    end
+    sink.mode = READY_RANDOM;
+    configure(GATE_MODE_PERIODS, 4, 1000, int'(pmax * 0.5) + 4, int'(pmin) - 2, int'(pmax) + 3, all_en);
+    cmd(3'b001);
+    wait_results(4, all_en, 60000);
+    cmd(3'b010);
+    drain(20000);
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      rd_val(bank_addr(ch, BK_OOR_COUNT), v);
+      check(v > 0 || osc[ch].n_glitches == 0, $sformatf(
+            "channel %0d: %0d glitches of FILTER_LEN samples and no OUT_OF_RANGE", ch, osc[ch].n_glitches));
+      oor_total += v;
+    end
+    read_all();
+    $display("glitches of FILTER_LEN samples: OOR_COUNT %0d over %0d channels", oor_total, CHANNELS);
+  endtask
+
   // an input faster than CLK_HZ / (2 x FILTER_LEN): not measured correctly, but as the filter passes it
   task automatic test_too_fast();
     measure_enable = 0;
+    measure_off_reason = "inputs faster than CLK_HZ / (2 x FILTER_LEN)";
     for (int ch = 0; ch < CHANNELS; ch++)
       set_osc(ch, real'(CLK_HZ) / real'(2 * FILTER_LEN) * (0.8 + 0.25 * ch), 0.5, 0.3 * CLK_PS);
     sink.mode = READY_ALWAYS;
@@ -1298,6 +1332,7 @@ module tb_meter_top #(
       "long_32k": test_long_32k();
       "exact": test_exact();
       "corners": test_corners();
+      "glitch_pass": test_glitch_pass();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     wait_cycles(4);
@@ -1333,8 +1368,7 @@ module tb_meter_top #(
             ));
       check(gates_measured_q[0] > 0 || sink.n_records == 0, "no record measured against the oscillator");
     end else begin
-      $display("TARGET meter_mean_error test=%s not measured: inputs faster than CLK_HZ / (2 x FILTER_LEN)",
-               test_name);
+      $display("TARGET meter_mean_error test=%s not measured: %s", test_name, measure_off_reason);
     end
     $display("TARGET meter_quotients test=%s checked=%0d mismatches=%0d", test_name, quot_checked,
              quot_mismatch);
