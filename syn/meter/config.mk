@@ -13,3 +13,6 @@ export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES)
 export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES)
 export CORE_UTILIZATION    = 40
 export PLACE_DENSITY       = 0.55
+# Hold repair at clock-tree synthesis aims 10 ps above zero: without a margin it stopped at -0.1 ps on two
+# flop-to-flop paths at the fast corner. A margin only asks for more repair; no path is relaxed.
+export HOLD_SLACK_MARGIN   = 10
