@@ -12,7 +12,7 @@ TB_VFLAGS    := --binary --timing --assert --x-initial unique --x-assign unique 
 
 # Blocks: the monitor (match) and each companion, with its top module and simulation file list. A companion's
 # own lint waivers, if any, are rtl/<block>/lint_waivers.vlt.
-BLOCKS       ?= match
+BLOCKS       ?= match sig meter
 TOP_match    := kestrel_match
 FILES_match  := rtl/sim.f
 WAIVE_match  := rtl/lint_waivers.vlt
@@ -43,9 +43,11 @@ format:
 	for f in $(SV_FILES); do verible-verilog-format $(VERIBLE_FLAGS) --inplace $$f; done
 
 # Every bench tb/<name>/ has files.f (paths from the repository root) and a top module tb_<name>.
-# BENCH_RULE(name, build folder, extra flags): the normal build and the coverage build share it.
+# BENCH_RULE(name, build folder, extra flags): the normal build and the coverage build share it. A bench that
+# includes another bench's files.f (a parameter variant) is rebuilt when that bench's files change too.
 define BENCH_RULE
-$(2)/$(1)/Vtb_$(1): $(wildcard rtl/*.sv rtl/*/*.sv rtl/*.f rtl/*/*.f tb/$(1)/*)
+$(2)/$(1)/Vtb_$(1): $(wildcard rtl/*.sv rtl/*/*.sv rtl/*.f rtl/*/*.f tb/common/* tb/$(1)/* \
+  $(addsuffix /*,$(shell sed -n 's|^-f \(tb/[^ ]*\)/files\.f.*|\1|p' tb/$(1)/files.f)))
 	mkdir -p $(2)
 	$(VERILATOR) $(TB_VFLAGS) $(3) --top-module tb_$(1) -f tb/$(1)/files.f --Mdir $(2)/$(1) -o Vtb_$(1) \
 	  > $(2)/$(1).build.log 2>&1 || { tail -40 $(2)/$(1).build.log; exit 1; }
