@@ -88,14 +88,20 @@ module meter_fifo #(
   logic        [WIDTH-1:0] shadow_q     [$];
   logic        [WIDTH-1:0] shadow_head;
   int unsigned             shadow_count;
+  // Room and contents are judged on the occupancy before the edge: a push into a full FIFO is ignored even
+  // with a pop in the same cycle.
   always_ff @(posedge i_clk) begin
+    bit push_room;
+    bit pop_entry;
     if (!i_rst_n) begin
       shadow_q.delete();
     end else begin
-      if (i_pop && shadow_q.size() > 0) begin
+      push_room = shadow_q.size() < DEPTH;
+      pop_entry = shadow_q.size() > 0;
+      if (i_pop && pop_entry) begin
         void'(shadow_q.pop_front());
       end
-      if (i_push && shadow_q.size() < DEPTH) begin
+      if (i_push && push_room) begin
         shadow_q.push_back(i_data);
       end
     end
