@@ -195,9 +195,12 @@ first varies from run to run.
 - Meter FIFO: `h_pointers` and `h_entry` (each live entry sits at the read pointer plus its age). The FIFO
   proof shows that a push while full is ignored; that the result unit never pushes while full (it drops and
   counts the record) is not proven here.
-- Meter concurrent SVA: of the meter properties above, these have no concurrent SVA at the end of their unit
-  yet, so Verilator does not check them: the engine's busy span, done in its cycle (the unit checks only that
-  a done, when it comes, is at the right cycle) and the quotient zero above bit Q-1; the arbiter's exact
-  round-robin order; the FIFO's ignored push while full, its exact count and its data order.
+- Meter concurrent SVA: each meter property above has its concurrent form at the end of its unit, where
+  Verilator runs it: the engine's `a_division_identity`, `a_overflow_exact`, `a_overflow_saturates`,
+  `a_quotient_width`, `a_done_timing` with `a_done_arrives`, and the `a_busy_*`/`a_idle_*` set; the arbiter's
+  `a_grant_round_robin`, `a_grant_onehot`, `a_grant_requested`, `a_grant_when_ready`, `a_grant_if_requested`
+  and `a_no_starvation`; the FIFO's `a_count_bounded`, `a_full_push_ignored`, `a_full_push_pop_ignored`,
+  `a_count_matches` and `a_head_oldest`. The FIFO's full and empty flags following the count (two assignments
+  in the unit) have no assertion of their own.
 - Not covered here: comparator, stream readout, registers, monitor control; the signature analyzer's front end
   and register file; the meter's channel, multiplier, result bank and register file.
