@@ -160,9 +160,14 @@ m15). Data lines (m16..m30): 14 killed, 1 equivalent (m26).
 
 ## Run time
 
-`make mutants BUILD=/tmp/build_mut JOBS=3`: 1056 s wall clock in all (17.6 minutes); the unmodified benches
-were current, so the runner's own figure (30 mutants and the unmodified test lines) is the same 1056 s. It ran
-on the shared 8-core machine with three jobs while other work kept the load average at about 17, so it is not
-the CI figure: a run with 8 jobs on an otherwise idle machine was not measured, and whether `make mutants` meets
-the 8 to 10 minutes CI allows it is open. The cost is almost all Verilator builds, one per simulated mutant
-(27); in this run the eqy proofs took 2 s (m15) and 43 to 44 s (m07, m26) each.
+`make mutants BUILD=/tmp/build_mut JOBS=3`, wall clock in all, on the shared 8-core machine with three jobs:
+
+| run | wall clock | load average of the machine (other work) |
+|---|---|---|
+| the table's run | 1056 s (17.6 min) | about 17 |
+| a repeat, same list and RTL, same results line for line | 552 s (9.2 min) | from about 14 down to 5 |
+
+The unmodified benches were current both times, so the runner's own figure equals the wall clock. Neither is
+the CI figure: a run with 8 jobs on an otherwise idle machine was not measured, so whether `make mutants` stays
+within the 8 to 10 minutes CI allows it is not shown. The cost is almost all Verilator builds, one per
+simulated mutant (27); in the table's run the eqy proofs took 2 s (m15) and 43 to 44 s (m07, m26) each.
