@@ -20,9 +20,15 @@ package meter_tb_pkg;
     real stuck_from_ps;  // stuck window: no transition in [stuck_from_ps, stuck_until_ps)
     real stuck_until_ps;
     bit stuck_level;
-    // generated waveform: transitions not yet passed
+    // the first synchronizer flop resolving late: a transition this close before a sampling edge is, with
+    // meta_pct percent chance, first taken at the edge after (off with meta_pct 0)
+    real meta_window_ps;
+    int unsigned meta_pct;
+    longint unsigned n_meta_late;
+    // generated waveform: transitions not yet passed, each marked true (the oscillator's) or a glitch's
     real tr_time[$];
     bit tr_level[$];
+    bit tr_true[$];
     bit level;
     real ideal_rise;  // next ideal rising edge (before jitter)
     real gen_until;
@@ -47,6 +53,8 @@ package meter_tb_pkg;
       stuck_from_ps = -1;
       stuck_until_ps = -1;
       stuck_level = 0;
+      meta_window_ps = 0;
+      meta_pct = 0;
       level = 0;
       ideal_rise = start_ps;
       gen_until = 0;
@@ -71,9 +79,10 @@ package meter_tb_pkg;
       return stuck_from_ps >= 0 && t >= stuck_from_ps && (stuck_until_ps < 0 || t < stuck_until_ps);
     endfunction
 
-    function void push(real t, bit v);
+    function void push(real t, bit v, bit is_true = 1'b1);
       tr_time.push_back(t);
       tr_level.push_back(v);
+      tr_true.push_back(is_true);
     endfunction
 
     // a glitch of the opposite level inside the phase [t0, t1) at phase level v
@@ -84,8 +93,8 @@ package meter_tb_pkg;
       at  = t0 + glitch_margin_ps + urand() * room;
       len = 1.0 + urand() * (glitch_max_ps - 1.0);
       if (glitch_fixed || rng.chance(30)) len = glitch_max_ps;
-      push(at, !v);
-      push(at + len, v);
+      push(at, !v, 1'b0);
+      push(at + len, v, 1'b0);
       n_glitches++;
       // core-clock edges that sample the glitch (a transition at exactly an edge is taken)
       if ($ceil((at + len) / CLK_PS) - $ceil(at / CLK_PS) >= glitch_max_ps / CLK_PS) n_glitches_full++;
@@ -110,10 +119,6 @@ package meter_tb_pkg;
         real at = (stuck_from_ps > last_time() + 1.0) ? stuck_from_ps : last_time() + 1.0;
         if (stuck_level != last_level()) begin
           push(at, stuck_level);
-          if (stuck_level) begin
-            last_rise_key = longint'($ceil(at / CLK_PS));
-            rise_at_edge[last_rise_key] = at;
-          end else fall_after_rise[last_rise_key] = at;
         end
         if (stuck_until_ps < 0) begin
           ideal_rise = 1.0e30;
@@ -122,28 +127,35 @@ package meter_tb_pkg;
         at = (stuck_until_ps > at + 1.0) ? stuck_until_ps : at + 1.0;
         if (stuck_level) begin
           push(at, 1'b0);
-          fall_after_rise[last_rise_key] = at;
           ideal_rise = at + per * (1.0 - duty);
         end else ideal_rise = at;
         return;
       end
       push(rise_t, 1'b1);
-      last_rise_key = longint'($ceil(rise_t / CLK_PS));
-      rise_at_edge[last_rise_key] = rise_t;
       maybe_glitch(rise_t, fall_t, 1'b1);
       push(fall_t, 1'b0);
-      fall_after_rise[last_rise_key] = fall_t;
       maybe_glitch(fall_t, next_rise - jitter_ps, 1'b0);
       ideal_rise = next_rise;
     endfunction
 
-    // level as sampled at time t (a transition at exactly t is taken)
+    // level as sampled at the core edge at time t (a transition at exactly t is taken); true transitions are
+    // keyed by the edge that takes them
     function bit level_at(real t);
+      longint edge_index = longint'(t / CLK_PS);  // t is a whole number of cycles; the cast rounds
       while (ideal_rise < t + 4.0 * period_ps && ideal_rise < 1.0e29) gen_period();
       while (tr_time.size() != 0 && tr_time[0] <= t) begin
+        if (meta_pct != 0 && tr_time[0] > t - meta_window_ps && rng.chance(meta_pct)) begin
+          n_meta_late++;
+          break;
+        end
         level = tr_level[0];
+        if (tr_true[0] && level) begin
+          last_rise_key = edge_index;
+          rise_at_edge[edge_index] = tr_time[0];
+        end else if (tr_true[0]) fall_after_rise[last_rise_key] = tr_time[0];
         void'(tr_time.pop_front());
         void'(tr_level.pop_front());
+        void'(tr_true.pop_front());
       end
       return level;
     endfunction

@@ -107,9 +107,9 @@ module tb_meter_top #(
   bit ready_window;  // TREADY high exactly in cycles window_from .. window_to (the corner test)
   longint window_from, window_to;
   // targets
-  // measured quotients against the true values: 0 MEAN, 1 FREQ, 2 DUTY
-  real worst_err[3], worst_bound[3], worst_ratio[3];
-  longint unsigned gates_measured_q[3];
+  // measured quotients against the true values: 0 MEAN, 1 FREQ, 2 DUTY; 3..5 the same with metastability
+  real worst_err[6], worst_bound[6], worst_ratio[6];
+  longint unsigned gates_measured_q[6];
   longint unsigned gates_unmapped, gates_after_reset, quot_checked, quot_mismatch;
   longint last_reset_cyc;  // the last edge that sampled the reset
   longint unsigned dut_stuck_events, dut_oor_events;
@@ -162,6 +162,15 @@ module tb_meter_top #(
   endfunction
 
   // worst error over bound of one quotient against the oscillator's true value
+  // a channel whose oscillator ever had the late-resolving first flop: measured with the full bounds
+  bit meta_seen[8];
+
+  function automatic void set_meta(int ch);
+    osc[ch].meta_window_ps = 0.4 * CLK_PS;
+    osc[ch].meta_pct = 50;
+    meta_seen[ch] = 1;
+  endfunction
+
   function automatic void track(int idx, real err, real bound, string what);
     if (gates_measured_q[idx]++ == 0 || err / bound > worst_ratio[idx]) begin
       worst_ratio[idx] = err / bound;
@@ -173,14 +182,17 @@ module tb_meter_top #(
   endfunction
 
   // MEAN, FREQ and DUTY of one DUT record against the oscillator's true transitions of that gate, with the
-  // specification's bounds for a simulation without metastability (the input sampled as it is at the edge):
-  // 1/n + 2^-16 cycles, f/(S-2) + 1/16 Hz and (n+1)/(S-2) + 2^-16
+  // specification's bounds: 2/n + 2^-16 cycles, 2f/(S-2) + 1/16 Hz and (2n+2)/(S-2) + 2^-16, and half the
+  // quantization terms (1 for 2 in each numerator) for an input sampled as it is at the edge, without the
+  // late-resolving first flop
   function automatic void measure_record(int ch, bit [31:0] beats[$], longint e0, longint en);
     longint k0 = e0 - FILTER_LEN - 1;
     longint kn = en - FILTER_LEN - 1;
     longint key;
     int unsigned rises = 0, no_fall = 0;
     real n, span, mean, t_true, f_true, f_meas, d_true, d_meas, high_sum = 0.0;
+    real quant = meta_seen[ch] ? 2.0 : 1.0;
+    int  base = meta_seen[ch] ? 3 : 0;
     // the filter leaves reset low: an input already high then gives a rise of f a few cycles after reset that
     // no rising transition made, and a START right after reset lets that rise open gate 0
     if (ch < CHANNELS && !osc[ch].rise_at_edge.exists(
@@ -201,12 +213,13 @@ module tb_meter_top #(
     span = (osc[ch].rise_at_edge[kn] - osc[ch].rise_at_edge[k0]) / CLK_PS;
     mean = (real'(beats[REC_DUTY_MEAN_HI][15:0]) * 4294967296.0 + real'(beats[REC_MEAN_LO])) / 65536.0;
     t_true = span / n;
-    track(0, (mean > t_true) ? mean - t_true : t_true - mean, 1.0 / n + 1.0 / 65536.0, $sformatf(
+    track(base + 0, (mean > t_true) ? mean - t_true : t_true - mean, quant / n + 1.0 / 65536.0, $sformatf(
           "channel %0d gate %0d: MEAN %f cycles, true %f", ch, beats[REC_GATE_NUMBER], mean, t_true));
     f_true = real'(CLK_HZ) * n / span;
     f_meas = real'(beats[REC_FREQ]) / 16.0;
-    track(1, (f_meas > f_true) ? f_meas - f_true : f_true - f_meas, f_true / (span - 2.0) + 1.0 / 16.0,
-          $sformatf("channel %0d gate %0d: FREQ %f Hz, true %f", ch, beats[REC_GATE_NUMBER], f_meas, f_true));
+    track(base + 1, (f_meas > f_true) ? f_meas - f_true : f_true - f_meas,
+          quant * f_true / (span - 2.0) + 1.0 / 16.0, $sformatf(
+          "channel %0d gate %0d: FREQ %f Hz, true %f", ch, beats[REC_GATE_NUMBER], f_meas, f_true));
     // true high time of the gate: the high phases begun by its n opening rises
     key = k0;
     do begin
@@ -232,8 +245,9 @@ module tb_meter_top #(
     end
     d_true = high_sum / span;
     d_meas = real'(beats[REC_DUTY_MEAN_HI][31:16]) / 65536.0;
-    track(2, (d_meas > d_true) ? d_meas - d_true : d_true - d_meas, (n + 1.0) / (span - 2.0) + 1.0 / 65536.0,
-          $sformatf("channel %0d gate %0d: DUTY %f, true %f", ch, beats[REC_GATE_NUMBER], d_meas, d_true));
+    track(base + 2, (d_meas > d_true) ? d_meas - d_true : d_true - d_meas,
+          quant * (n + 1.0) / (span - 2.0) + 1.0 / 65536.0, $sformatf(
+          "channel %0d gate %0d: DUTY %f, true %f", ch, beats[REC_GATE_NUMBER], d_meas, d_true));
   endfunction
 
   function automatic void post_edge(snapshot_t s);
@@ -490,20 +504,9 @@ module tb_meter_top #(
     if (osc[ch] != null) begin
       replacement.rise_at_edge = osc[ch].rise_at_edge;
       replacement.fall_after_rise = osc[ch].fall_after_rise;
-      // rises the replaced oscillator had generated ahead but that no edge up to this cycle sampled
-      while (replacement.rise_at_edge.last(
-          key
-      ) != 0 && key > cyc) begin
-        replacement.rise_at_edge.delete(key);
-        replacement.fall_after_rise.delete(key);
-      end
+      replacement.last_rise_key = osc[ch].last_rise_key;
       // a high phase still running ends with the change: the next edge samples the new oscillator's low
-      if (replacement.rise_at_edge.last(
-              key
-          ) != 0 && replacement.fall_after_rise.exists(
-              key
-          ) && replacement.fall_after_rise[key] > real'(cyc) * CLK_PS)
-        replacement.fall_after_rise[key] = real'(cyc + 1) * CLK_PS;
+      if (osc[ch].level) replacement.fall_after_rise[osc[ch].last_rise_key] = real'(cyc + 1) * CLK_PS;
     end
     osc[ch] = replacement;
   endfunction
@@ -928,6 +931,34 @@ module tb_meter_top #(
         false_stuck, false_oor, glitches, full, FILTER_LEN - 1, CHANNELS);
   endtask
 
+  // The first synchronizer flop resolving late: a transition within 0.4 cycles before an edge is taken one
+  // edge later half the time, on every channel at its own frequency; the full bounds of the specification
+  // (2 in each numerator) hold, periods and time gates
+  task automatic test_metastable();
+    longint unsigned late = 0;
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      set_osc(ch, fast_list[(ch+1)%8] * (0.98 + 0.01 * ch), 0.35 + 0.05 * (ch % 6), 150.0);
+      set_meta(ch);
+    end
+    sink.mode   = READY_RANDOM;
+    bg_read_pct = 5;
+    configure(GATE_MODE_PERIODS, 16, 1000, 100000, 0, 32'hFFFF_FFFF, all_en);
+    cmd(3'b001);
+    wait_results(3, all_en, 200000);
+    cmd(3'b010);
+    drain(20000);
+    configure(GATE_MODE_TIME, 1, 5000, 100000, 0, 32'hFFFF_FFFF, all_en);
+    cmd(3'b001);
+    wait_results(3, all_en, 200000);
+    cmd(3'b010);
+    drain(20000);
+    bg_read_pct = 0;
+    read_all();
+    for (int ch = 0; ch < CHANNELS; ch++) late += osc[ch].n_meta_late;
+    check(late >= 20, $sformatf("only %0d transitions taken late", late));
+    $display("transitions taken one edge late: %0d", late);
+  endtask
+
   // The counterpart of the glitch test: glitches of exactly FILTER_LEN samples pass the filter as a short
   // pulse, and the same limits and TIMEOUT then report OUT_OF_RANGE (so the glitch test's zero can fail)
   task automatic test_glitch_pass();
@@ -1333,6 +1364,7 @@ module tb_meter_top #(
       "exact": test_exact();
       "corners": test_corners();
       "glitch_pass": test_glitch_pass();
+      "metastable": test_metastable();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     wait_cycles(4);
@@ -1346,18 +1378,23 @@ module tb_meter_top #(
     if (measure_enable) begin
       string names[3] = '{"mean_error", "freq_error", "duty_error"};
       string qty_unit[3] = '{"_cycles", "_hz", ""};
-      for (int q = 0; q < 3; q++)
-      $display(
-          "TARGET meter_%s test=%s gates=%0d worst_err%s=%.3g bound%s=%.3g ratio=%.4f",
-          names[q],
-          test_name,
-          gates_measured_q[q],
-          qty_unit[q],
-          worst_err[q],
-          qty_unit[q],
-          worst_bound[q],
-          worst_ratio[q]
-      );
+      for (int q = 0; q < 6; q++) begin
+        string suffix = "";
+        if (q >= 3) suffix = "_metastable";
+        if (q < 3 || gates_measured_q[q] > 0)
+          $display(
+              "TARGET meter_%s%s test=%s gates=%0d worst_err%s=%.3g bound%s=%.3g ratio=%.4f",
+              names[q%3],
+              suffix,
+              test_name,
+              gates_measured_q[q],
+              qty_unit[q%3],
+              worst_err[q],
+              qty_unit[q%3],
+              worst_bound[q],
+              worst_ratio[q]
+          );
+      end
       if (gates_after_reset > 0)
         $display(
             "records not measured: %0d (gate 0 opened by the filter's first high level after reset)",
@@ -1366,7 +1403,8 @@ module tb_meter_top #(
       // every other record on the stream is measured: a gate without its true transitions is a bench fault
       check(gates_unmapped == 0, $sformatf("%0d records not measured against the oscillator", gates_unmapped
             ));
-      check(gates_measured_q[0] > 0 || sink.n_records == 0, "no record measured against the oscillator");
+      check(gates_measured_q[0] + gates_measured_q[3] > 0 || sink.n_records == 0,
+            "no record measured against the oscillator");
     end else begin
       $display("TARGET meter_mean_error test=%s not measured: %s", test_name, measure_off_reason);
     end
