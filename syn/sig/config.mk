@@ -15,3 +15,7 @@ export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES)
 # read multiplexer, where most of the wiring is.
 export CORE_UTILIZATION    = 45
 export PLACE_DENSITY       = 0.60
+# Hold repair at clock-tree synthesis aims 20 ps above zero: without a margin the routed parasitics left ten
+# flop-to-flop paths of the front-end shift registers up to -7.9 ps at the fast corner. A margin only asks for
+# more repair; no path is relaxed.
+export HOLD_SLACK_MARGIN   = 20
