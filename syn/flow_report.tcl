@@ -57,20 +57,27 @@ foreach corner $::env(CORNERS) {
   puts [format "%-6s %12s %12s %12s %12s %10s %10s" {*}$row {*}$counts]
 }
 
-# Router DRC: the detailed router's final violation report (empty when clean).
-set drc_rpt [file join $::env(REPORTS_DIR) 5_route_drc.rpt]
-if {![file exists $drc_rpt]} { error "flow_report: missing $drc_rpt" }
-set fh [open $drc_rpt]
-set drc_count [regexp -all -line {^\s*violation type:} [read $fh]]
-close $fh
-
-# A signal net with two or more pins and no wire is unrouted.
+# Router DRC and unrouted nets exist only from detailed routing on (stages 5_* and 6_*); for an earlier stage
+# (KM_REPORT_STAGE 2_floorplan, 3_place, 4_cts) both lines say so instead of a number.
 set block [ord::get_db_block]
-set unrouted 0
-foreach net [$block getNets] {
-  if {[$net getSigType] ne "SIGNAL"} { continue }
-  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
-  if {$pins >= 2 && [$net getWire] eq "NULL"} { incr unrouted }
+set routed [regexp {^[56]_} $stage]
+if {$routed} {
+  # The detailed router's final violation report (empty when clean).
+  set drc_rpt [file join $::env(REPORTS_DIR) 5_route_drc.rpt]
+  if {![file exists $drc_rpt]} { error "flow_report: missing $drc_rpt" }
+  set fh [open $drc_rpt]
+  set drc_count [regexp -all -line {^\s*violation type:} [read $fh]]
+  close $fh
+  # A signal net with two or more pins and no wire is unrouted.
+  set unrouted 0
+  foreach net [$block getNets] {
+    if {[$net getSigType] ne "SIGNAL"} { continue }
+    set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+    if {$pins >= 2 && [$net getWire] eq "NULL"} { incr unrouted }
+  }
+} else {
+  set drc_count "not reported (stage $stage precedes detailed routing)"
+  set unrouted "not reported (stage $stage precedes detailed routing)"
 }
 
 # Cells: every instance, and the logic cells without fill, tap and decap cells; area in square micrometres.
