@@ -75,13 +75,22 @@ grep -a "' 0$" "$cov/rtl.dat" | listing
 verilator_coverage --write "$cov/waived_merged.dat" "$cov/waived.dat"
 echo "excluded: $(grep -ac '^C' "$cov/waived_merged.dat") points in" \
   "$(grep -cvE '^\s*(#|$)' "$waivers") ranges, each with its reason in $waivers"
-# The test plan's cover points: SVA cover properties (user) and covergroup bins, anywhere in rtl/ and tb/.
-covers=$(grep -aE $'\x01t\x02(user|covergroup)\x01' "$cov/all.dat")
-echo "cover points: $(grep -c . <<< "$covers") defined, $(grep -c "' 0$" <<< "$covers") never hit"
-[ -z "$covers" ] || listing <<< "$covers"
+# The test plan's cover points: SVA cover properties (user) and covergroup bins, anywhere in rtl/ and tb/. A
+# point is one source point (file, line, name), summed over its instances in every bench: a parameter set or a
+# bench in which a point cannot occur (for example one channel, or a saturation only a unit bench reaches) does
+# not count against it; the instances that never hit it are counted on its line.
+covers=$(grep -aE $'\x01t\x02(user|covergroup)\x01' "$cov/all.dat" | tr '\001\002' '|=' | awk -F '|' '
+  { delete v; for (i = 2; i <= NF; i++) { split($i, kv, "="); v[kv[1]] = kv[2] }
+    n = substr($0, match($0, /[0-9]+$/)) + 0; k = v["f"] ":" v["l"] " " v["t"] " " v["o"] v["bin"]
+    if (!(k in sum)) order[++keys] = k
+    sum[k] += n; inst[k]++; if (n == 0) zero[k]++ }
+  END { for (i = 1; i <= keys; i++) { k = order[i]
+          printf "  %s hit %d in %d instance(s)%s\n", k, sum[k], inst[k], zero[k] ? ", " zero[k] " with 0" : "" } }')
+echo "cover points: $(grep -c . <<< "$covers") defined, $(grep -c ' hit 0 in ' <<< "$covers") never hit"
+[ -z "$covers" ] || echo "$covers"
 status=0
 if [ -z "$covers" ]; then echo "coverage: no cover point exists (no SVA cover, no covergroup)"; status=1; fi
-if grep -q "' 0$" <<< "$covers"; then echo "coverage: a cover point was never hit"; status=1; fi
+if grep -q ' hit 0 in ' <<< "$covers"; then echo "coverage: a cover point was never hit"; status=1; fi
 # Each block on its own must reach the minimum (a block's total is over its own file list).
 for list in ${COV_FILELISTS:-rtl/sim.f}; do
   only_files $(rtl_files "$list") > "$cov/block.dat"
