@@ -38,6 +38,9 @@ The test command (what CI runs):
 
     make lint elab test formal coverage mutants
 
+The whole command took 15 min 23 s in `.ci/run` on an otherwise idle 8-core machine (`make mutants` 215 s of
+it); 451 test lines, 57 proof tasks, 30 mutants.
+
 - `make lint`: Verilator `-Wall` and slang on each block (`BLOCKS`, default `match sig meter`), and Verible's
   format check on every `.sv` file.
 - `make elab`: Yosys reads each block and fails on any latch, combinational loop, undriven or multiply driven
@@ -154,7 +157,9 @@ Monitor:
   bench's own verdict; m07 and m26 are proved equivalent in a harness of the monitor control and the aligner, not
   on the whole `kestrel_match` (an eqy run on the top level did not finish in 600 s); m13 (the strobe sampler's
   valid flop without reset) shows only at unit level, and the test that kills it (`reset_armed`) was written
-  after reading the mutated line. The run time of `make mutants` in CI is the figure `.ci/run` prints.
+  after reading the mutated line.
+- The three top-level benches (`tb/top`, `tb/sig_top`, `tb/meter_top`) each have their own AXI4-Lite master
+  model, written separately; they are not yet one shared model in `tb/common/`.
 - In the earlier planted-fault table (`tests/planted_faults.md`), four kills come only from RTL assertions, and
   `rand_init_2` misses the TRIG_CAUSE fault when its random power-up value is 0.
 
