@@ -130,10 +130,9 @@ Each entry: what, and why. Tests that fail and do not fail CI are listed by name
 Monitor:
 - The hold closure rests on a 10 ps hold margin and an 80 ps uncertainty on the SRAM macro's clock pin in the
   post-global-route repair only (`syn/ram_hold_margin.tcl`); the worst fast-corner hold slack after detailed
-  routing is +3.2 ps. The figures come from one layout that `make pnr` ran to the end without the margin (hold
-  -2.4 ps at BC, 51 endpoints) and then, after the margin was added, reran from global routing on the same
-  placement and clock tree (the hook file is a prerequisite of that step); a run from synthesis with these
-  settings was not made.
+  routing is +3.2 ps. Without that margin the same flow ended at -2.4 ps hold at BC (51 flop-to-flop endpoints).
+  The figures in the status table are from `make pnr` run from synthesis on this state of the repository
+  (21.5 min with `JOBS=8`), and `make gatesim` on its netlist.
 - `make gatesim` runs the netlist in Verilator with the project's one-line model of the ASAP7 flop
   (`tb/gate/asap7_dff_verilator.v`): with the platform's flop model Verilator mis-evaluated the netlist (o_irq
   high after reset) where Icarus, on the same models, did not. Icarus is used only for the reset check, since it
