@@ -157,6 +157,10 @@ Monitor:
   on the whole `kestrel_match` (an eqy run on the top level did not finish in 600 s); m13 (the strobe sampler's
   valid flop without reset) shows only at unit level, and the test that kills it (`reset_armed`) was written
   after reading the mutated line.
+- The AXI4-Lite channel logic (address and data holding registers, write response, read handshake) is the same
+  text in `km_axil_regs.sv`, `sig/sig_regs.sv` and `meter/meter_regs.sv`; only the decode differs. It belongs in
+  one shared slave-port module; moving the monitor's copy now would change the laid-out netlist and the line
+  numbers of six mutants, so it waits for the next change to the register files.
 - The three top-level benches (`tb/top`, `tb/sig_top`, `tb/meter_top`) each have their own AXI4-Lite master
   model, written separately; they are not yet one shared model in `tb/common/`.
 - In the earlier planted-fault table (`tests/planted_faults.md`), four kills come only from RTL assertions, and
