@@ -137,6 +137,7 @@ module kestrel_match
   logic        [      DATA_W-1:0] div_b;
   logic        [      DATA_W-1:0] div_diff;
   logic        [     COUNT_W-1:0] pair_count;
+  logic        [     COUNT_W-1:0] run_pair_count;
   logic        [     COUNT_W-1:0] mismatch_count;
 
   // capture controller, RAM and readout
@@ -323,6 +324,7 @@ module kestrel_match
       .o_div_b         (div_b),
       .o_div_diff      (div_diff),
       .o_pair_count    (pair_count),
+      .o_run_pair_count(run_pair_count),
       .o_mismatch_count(mismatch_count)
   );
 
@@ -349,7 +351,7 @@ module kestrel_match
       .i_rec_valid     (rec_valid),
       .i_rec_mismatch  (rec_mismatch),
       .i_rec_align_lost(rec_align_lost),
-      .i_pair_count    (pair_count),
+      .i_run_pair_count(run_pair_count),
       .i_lost_event    (al_lost_event),
       .i_timeout_a     (a_timeout),
       .i_timeout_b     (b_timeout),

@@ -37,6 +37,7 @@ module km_comparator
     output logic [      DATA_W-1:0]             o_div_b,
     output logic [      DATA_W-1:0]             o_div_diff,
     output logic [     COUNT_W-1:0]             o_pair_count,
+    output logic [     COUNT_W-1:0]             o_run_pair_count,
     output logic [     COUNT_W-1:0]             o_mismatch_count
 );
 
@@ -74,8 +75,10 @@ module km_comparator
   logic [      DATA_W-1:0] div_a_r;
   logic [      DATA_W-1:0] div_b_r;
   logic [      DATA_W-1:0] div_diff_r;
-  // counts of records already presented
+  // counts of records already presented; the run count is PAIR_COUNT without the CLEAR_COUNTERS clear, since
+  // a clear does not renumber the pairs and the trigger index counts from the arm
   logic [     COUNT_W-1:0] pair_count_r;
+  logic [     COUNT_W-1:0] run_pair_count_r;
   logic [     COUNT_W-1:0] mismatch_count_r;
 
   // next state
@@ -94,6 +97,7 @@ module km_comparator
   logic [      DATA_W-1:0] div_b_nxt;
   logic [      DATA_W-1:0] div_diff_nxt;
   logic [     COUNT_W-1:0] pair_count_nxt;
+  logic [     COUNT_W-1:0] run_pair_count_nxt;
   logic [     COUNT_W-1:0] mismatch_count_nxt;
 
   logic [    NUM_COND-1:0] cond_match;
@@ -178,6 +182,10 @@ module km_comparator
     // only the records before it, which is what the trigger index is taken from.
     pair_count_nxt     = pair_count_r;
     if (rec_out && rec_pair_r && (pair_count_r != COUNT_MAX)) pair_count_nxt = pair_count_r + COUNT_ONE;
+    run_pair_count_nxt = run_pair_count_r;
+    if (rec_out && rec_pair_r && (run_pair_count_r != COUNT_MAX)) begin
+      run_pair_count_nxt = run_pair_count_r + COUNT_ONE;
+    end
     mismatch_count_nxt = mismatch_count_r;
     if (rec_out && rec_mismatch_r && (mismatch_count_r != COUNT_MAX)) begin
       mismatch_count_nxt = mismatch_count_r + COUNT_ONE;
@@ -199,6 +207,7 @@ module km_comparator
       div_b_nxt          = '0;
       div_diff_nxt       = '0;
       pair_count_nxt     = '0;
+      run_pair_count_nxt = '0;
       mismatch_count_nxt = '0;
     end
   end
@@ -220,6 +229,7 @@ module km_comparator
       div_b_r          <= '0;
       div_diff_r       <= '0;
       pair_count_r     <= '0;
+      run_pair_count_r <= '0;
       mismatch_count_r <= '0;
     end else begin
       s1_valid_r       <= s1_valid_nxt;
@@ -234,6 +244,7 @@ module km_comparator
       div_b_r          <= div_b_nxt;
       div_diff_r       <= div_diff_nxt;
       pair_count_r     <= pair_count_nxt;
+      run_pair_count_r <= run_pair_count_nxt;
       mismatch_count_r <= mismatch_count_nxt;
     end
   end
@@ -267,6 +278,7 @@ module km_comparator
   assign o_div_b          = div_b_r;
   assign o_div_diff       = div_diff_r;
   assign o_pair_count     = pair_count_r;
+  assign o_run_pair_count = run_pair_count_r;
   assign o_mismatch_count = mismatch_count_r;
 
   // ------------------------------------------------------------------------------------------------
@@ -341,6 +353,8 @@ module km_comparator
     !i_armed && !i_run_start && !i_clear_counters |=> $stable(
       pair_count_r
   ) && $stable(
+      run_pair_count_r
+  ) && $stable(
       mismatch_count_r
   ) && $stable(
       div_latched_r
@@ -374,6 +388,15 @@ module km_comparator
   )) || (mismatch_count_r == $past(
       mismatch_count_r
   ) + COUNT_ONE)));
+  // the run count steps like PAIR_COUNT and only the arm cycle clears it, so PAIR_COUNT never passes it
+  a_run_pair_count_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_run_start |=> ((run_pair_count_r == $past(
+      run_pair_count_r
+  )) || (run_pair_count_r == $past(
+      run_pair_count_r
+  ) + COUNT_ONE)));
+  a_pair_count_within_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pair_count_r <= run_pair_count_r);
 `endif
 
 endmodule

@@ -16,7 +16,8 @@ module km_monitor_ctrl
     input  logic                         i_rec_valid,
     input  logic                         i_rec_mismatch,
     input  logic                         i_rec_align_lost,
-    input  logic        [   COUNT_W-1:0] i_pair_count,
+    // pair records since the arm (not cleared by CLEAR_COUNTERS)
+    input  logic        [   COUNT_W-1:0] i_run_pair_count,
     // front ends and aligner
     input  logic                         i_lost_event,
     input  logic                         i_timeout_a,
@@ -138,7 +139,7 @@ module km_monitor_ctrl
     end else if (trigger_now) begin
       trigger_nxt    = 1'b1;
       trig_cause_nxt = causes_enabled;
-      trig_index_nxt = i_pair_count;
+      trig_index_nxt = i_run_pair_count;
     end
   end
 

@@ -52,7 +52,7 @@ module tb_monitor_ctrl;
       .i_rec_valid     (rec_valid),
       .i_rec_mismatch  (rec_mismatch),
       .i_rec_align_lost(rec_align_lost),
-      .i_pair_count    (pair_count),
+      .i_run_pair_count(pair_count),
       .i_lost_event    (lost_event),
       .i_timeout_a     (timeout_a),
       .i_timeout_b     (timeout_b),

@@ -70,7 +70,7 @@ module eq_arm_aligner
       .i_rec_valid     (i_rec_valid),
       .i_rec_mismatch  (i_rec_mismatch),
       .i_rec_align_lost(i_rec_align_lost),
-      .i_pair_count    (i_pair_count),
+      .i_run_pair_count(i_pair_count),
       .i_lost_event    (o_lost_event),
       .i_timeout_a     (i_timeout_a),
       .i_timeout_b     (i_timeout_b),
