@@ -19,3 +19,8 @@ export PLACE_DENSITY       = 0.55
 # Hold repair after global routing aimed at the SRAM macro's inputs (reason in the script).
 export PRE_GLOBAL_ROUTE_TCL  = $(KM_ROOT)/syn/ram_hold_margin.tcl
 export POST_GLOBAL_ROUTE_TCL = $(KM_ROOT)/syn/ram_hold_margin.tcl
+# Asynchronous input groups for make pnr_report (name:port patterns): each side's bus, and the trigger input.
+export KM_ASYNC_GROUPS     = side_a:i_a_bus_clk,i_a_pins* side_b:i_b_bus_clk,i_b_pins* trig_in:i_trig_in
+# Clock-tree repair with a larger hold-buffer budget for the port hold checks (reason in the script).
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL          = $(KM_ROOT)/syn/cts_repair.tcl

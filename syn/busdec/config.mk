@@ -29,3 +29,8 @@ export HOLD_SLACK_MARGIN   = 20
 # Hold repair after global routing aimed at the SRAM macro's inputs, as for the monitor (reason in the script).
 export PRE_GLOBAL_ROUTE_TCL  = $(KM_ROOT)/syn/ram_hold_margin.tcl
 export POST_GLOBAL_ROUTE_TCL = $(KM_ROOT)/syn/ram_hold_margin.tcl
+# Asynchronous input groups for make pnr_report (name:port patterns): the Z80's pins, one bus.
+export KM_ASYNC_GROUPS     = z80:i_z80_*
+# Clock-tree repair with a larger hold-buffer budget for the port hold checks (reason in the script).
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL          = $(KM_ROOT)/syn/cts_repair.tcl

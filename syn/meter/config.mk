@@ -22,3 +22,8 @@ export PLACE_DENSITY       = 0.55
 # Hold repair at clock-tree synthesis aims 10 ps above zero: without a margin it stopped at -0.1 ps on two
 # flop-to-flop paths at the fast corner. A margin only asks for more repair; no path is relaxed.
 export HOLD_SLACK_MARGIN   = 10
+# Asynchronous input groups for make pnr_report (name:port patterns): the oscillator inputs, one line.
+export KM_ASYNC_GROUPS     = osc:i_osc*
+# Clock-tree repair with a larger hold-buffer budget for the port hold checks (reason in the script).
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL          = $(KM_ROOT)/syn/cts_repair.tcl

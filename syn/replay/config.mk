@@ -24,3 +24,8 @@ export PLACE_DENSITY       = 0.55
 # hold buffers, the macro's 128 data inputs still -31 ps), so clock-tree repair keeps the default zero margin.
 export PRE_GLOBAL_ROUTE_TCL  = $(KM_ROOT)/syn/ram_hold_margin.tcl
 export POST_GLOBAL_ROUTE_TCL = $(KM_ROOT)/syn/ram_hold_margin.tcl
+# Asynchronous input groups for make pnr_report (name:port patterns): the response pins and the trigger.
+export KM_ASYNC_GROUPS     = dut_pins:i_dut_pins* trig_in:i_trig_in
+# Clock-tree repair with a larger hold-buffer budget for the port hold checks (reason in the script).
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL          = $(KM_ROOT)/syn/cts_repair.tcl

@@ -20,3 +20,8 @@ export PLACE_DENSITY       = 0.60
 # corner (placement parasitics), which routed parasitics can take below zero. A margin only asks for more
 # repair; no path is relaxed.
 export HOLD_SLACK_MARGIN   = 20
+# Asynchronous input groups for make pnr_report (name:port patterns): the ROM data pins, one bus.
+export KM_ASYNC_GROUPS     = rom_data:i_rom_data*
+# Clock-tree repair with a larger hold-buffer budget for the port hold checks (reason in the script).
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL          = $(KM_ROOT)/syn/cts_repair.tcl

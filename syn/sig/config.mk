@@ -19,3 +19,8 @@ export PLACE_DENSITY       = 0.60
 # flop-to-flop paths of the front-end shift registers up to -7.9 ps at the fast corner. A margin only asks for
 # more repair; no path is relaxed.
 export HOLD_SLACK_MARGIN   = 20
+# Asynchronous input groups for make pnr_report (name:port patterns): the probe bus, one group.
+export KM_ASYNC_GROUPS     = probe:i_sa_*
+# Clock-tree repair with a larger hold-buffer budget for the port hold checks (reason in the script).
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL          = $(KM_ROOT)/syn/cts_repair.tcl
