@@ -589,9 +589,10 @@ offset name                 access reset        fields
 0x00   ID                   RO     0x56520100   "VR", version 1.0
 0x04   PARAMS               RO     parameters   5:0 WIDTH, 12:8 SEQ_LEN, 24:16 DEPTH
 0x08   CMD                  WO     -            0 RUN, 1 STOP
-0x0C   STATUS               RO     0            1:0 run state, 2 RUNNING, 3 WAITING, 4 FAIL_SEEN,
-                                                5 LOAD_BUSY, 9:8 END_REASON (0 none, 1 DONE, 2 FAIL,
-                                                3 STOP), 14:12 records in the FIFO
+0x0C   STATUS               RO     0            1:0 run state, 2 RUNNING, 3 WAITING (PLAY with a WAIT or
+                                                TRIG slot current), 4 FAIL_SEEN, 5 LOAD_BUSY, 9:8
+                                                END_REASON (0 none, 1 DONE, 2 FAIL, 3 STOP; 0 while
+                                                RUNNING), 14:12 records in the FIFO
 0x10   EVENTS               W1C    0            0 DONE, 1 FAIL, 2 LOAD_ERROR, 3 LOAD_OVERFLOW, 4 DROPPED
 0x14   IRQ_ENABLE           RW     0            same layout as EVENTS
 0x18   MODE                 CFG    0            0 STOP_ON_FAIL, 1 CAPTURE_ALL

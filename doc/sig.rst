@@ -89,8 +89,9 @@ Front end
 ``sig_frontend``. Every input passes through ``km_sync_2ff`` and ``km_glitch_filter`` (one instance each, all
 CHANNELS + 4 bits, FILTER_LEN samples), exactly as in the monitor: a pin level first captured by the first
 synchronizer flop at edge *k* and held through edges *k .. k+FILTER_LEN-1* appears on the filter output from edge
-*k+1+FILTER_LEN* on. All inputs have the same latency, so their relative timing is kept. Same-polarity edges of a
-filtered signal are at least 2 x FILTER_LEN cycles apart.
+*k+1+FILTER_LEN* on. All inputs have the same latency, so their relative timing is kept, to within one sample
+while their delays to the first synchronizer flops differ by less than a sample (the block's constraints bound
+each to 500 ps). Same-polarity edges of a filtered signal are at least 2 x FILTER_LEN cycles apart.
 
 Edge select
 -----------

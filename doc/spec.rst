@@ -91,7 +91,14 @@ samples never passes and one of FILTER_LEN samples does.
 
 Latency: a pin level first captured by the first synchronizer flop at edge *k* and held through edges
 *k .. k+FILTER_LEN-1* appears on the filtered output from edge *k+1+FILTER_LEN* on (5 edges for
-FILTER_LEN = 3). Data pins and the bus clock have the same latency, so their relative timing is kept.
+FILTER_LEN = 3). Data pins and the bus clock have the same latency, so their relative timing is kept, to within
+one sample while the pins' delays to their first synchronizer flops differ by less than a sample: the block's
+constraints bound each of them to 500 ps (a fifth of a sample), and ``make pnr_report`` prints their spread.
+
+A glitch of up to FILTER_LEN-1 samples next to a transition moves the filtered transition up to FILTER_LEN-1
+samples earlier or 2 x (FILTER_LEN-1) later; glitches at least FILTER_LEN samples apart do not add up. The
+zero-false-divergence figure assumes such glitches and a strobe with at least 3 x (FILTER_LEN-1) samples between
+it and each data change.
 
 Edge qualifier
 --------------
@@ -129,9 +136,10 @@ the reference, so ringing that survives the filter cannot shift the next real ed
   result                   accept    violation     accept (period 16, reference kept at the violation)
 
 Per side it also keeps: the accepted-cycle count (32 bits, saturating), the violation count (16 bits,
-saturating, cleared also by CLEAR_COUNTERS), a *violation since the previous accepted cycle* bit that travels
-with the next accepted cycle (VIOL flag of the record), and the timeout report: the accepted-cycle count at that
-side's first timeout since arming (TIMEOUT_x_CYCLES). All are cleared in the arm cycle.
+saturating, cleared also by CLEAR_COUNTERS; a violation in the cycle of the clear pulse is counted after the
+clear), a *violation since the previous accepted cycle* bit that travels with the next accepted cycle (VIOL flag
+of the record), and the timeout report: the accepted-cycle count at that side's first timeout since arming
+(TIMEOUT_x_CYCLES). All are cleared in the arm cycle.
 
 Strobe sampler
 ==============
@@ -214,8 +222,9 @@ pair does not mismatch. Single-side entries never mismatch.
 Two pipeline stages: an entry presented by the aligner in cycle *t* leaves as a record in cycle *t+2* with its
 mismatch flag. The comparator latches, once per run, the first mismatching pair: index, A, B and the differing
 bits ``(A ^ B) & ~dont_care`` (registers read 0 until then). It counts pair records and mismatching pairs (32
-bits, saturating, cleared in the arm cycle and by CLEAR_COUNTERS). Counts and the first-divergence registers
-follow a record in the cycle after it leaves, like the DIVERGED event.
+bits, saturating, cleared in the arm cycle and by CLEAR_COUNTERS; a record that leaves in the cycle of the clear
+pulse is not counted). Counts and the first-divergence registers follow a record in the cycle after it leaves,
+like the DIVERGED event.
 
 Record format
 =============
@@ -358,7 +367,8 @@ bit cause        fires in the cycle
 
 The trigger is taken in the first cycle, while ARMED and not disarmed in that cycle, in which any enabled cause
 fires. TRIG_CAUSE latches all enabled causes that fired in that cycle; TRIG_INDEX latches the number of pair
-records the comparator had produced before that cycle (for a MISMATCH trigger, the diverging pair's index).
+records the comparator had produced since the arm and before that cycle (CLEAR_COUNTERS does not renumber them;
+for a MISMATCH trigger, the diverging pair's index).
 ``o_trigger`` and the TRIGGERED event are high from the next cycle.
 
 Events (EVENTS, write 1 to clear; IRQ_ENABLE has the same layout; ``o_irq`` = OR of EVENTS & IRQ_ENABLE). Each is
@@ -444,14 +454,18 @@ offset name              access reset        fields
 0xAC   TIMEOUT_A_CYCLES  RO     0            CYCLES_A at A's first timeout since arm
 0xB0   TIMEOUT_B_CYCLES  RO     0            CYCLES_B at B's first timeout since arm
 0xB4   TRIG_CAUSE        RO     0            5:0 causes that fired in the trigger cycle
-0xB8   TRIG_INDEX        RO     0            pair records before the trigger cycle
+0xB8   TRIG_INDEX        RO     0            pair records since arm before the trigger cycle
+                                             (CLEAR_COUNTERS does not renumber them)
 0xBC   PRE_COUNT         RO     0            15:0 pre-trigger records kept
 0xC0   POST_COUNT        RO     0            15:0 post-trigger records written
-0xC4   END_REASON        RO     0            2:0: 0 none, 1 POST_LEN, 2 OVERFLOW, 3 TIMEOUT, 4 DISARM
+0xC4   END_REASON        RO     0            2:0: 0 none (also after a DISARM before the trigger),
+                                             1 POST_LEN, 2 OVERFLOW, 3 TIMEOUT, 4 DISARM
 ====== ================= ====== ============ ===========================================================
 
 Bits outside a register's fields read 0 and are ignored on write. WSTRB is honoured byte by byte; range checks
-use the value after byte merging. CMD bits act only in written bytes.
+use the value after byte merging. CMD bits act only in written bytes. The status and result fields without a
+stated cycle below may show the value of the cycle before; all are final from the first IDLE cycle (Run end),
+LOCKED_A/B (0) from the cycle after it.
 
 AXI4-Lite behaviour. The register file sits on the project's one AXI4-Lite slave port, ``km_axil_slave``, whose
 channel rules and fixed latencies are those of *kestrel: shared AXI4-Lite slave port (km_axil_slave)*, sections
