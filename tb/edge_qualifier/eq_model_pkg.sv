@@ -23,6 +23,9 @@ package eq_model_pkg;
     longint unsigned timeout_cycles;
     bit timed_out;
     bit viol_since_accept;
+    // the previous armed cycle's clear pulse and violation, for the clear-timing scenarios
+    bit last_clear;
+    bit last_viol;
     // combinational outputs of the current cycle (eval)
     bit is_edge;
     bit accept;
@@ -42,6 +45,10 @@ package eq_model_pkg;
     longint unsigned cov_run_start_locked;
     longint unsigned cov_clear_nonzero;
     longint unsigned cov_viol_saturated;
+    longint unsigned cov_clear_with_viol;
+    longint unsigned cov_clear_before_viol;
+    longint unsigned cov_clear_after_viol;
+    longint unsigned cov_clear_viol_saturated;
     longint unsigned accepts;
     longint unsigned viols;
     longint unsigned timeouts;
@@ -60,6 +67,10 @@ package eq_model_pkg;
       cov_run_start_locked = 0;
       cov_clear_nonzero = 0;
       cov_viol_saturated = 0;
+      cov_clear_with_viol = 0;
+      cov_clear_before_viol = 0;
+      cov_clear_after_viol = 0;
+      cov_clear_viol_saturated = 0;
       accepts = 0;
       viols = 0;
       timeouts = 0;
@@ -75,6 +86,8 @@ package eq_model_pkg;
       timeout_cycles = 0;
       timed_out = 1'b0;
       viol_since_accept = 1'b0;
+      last_clear = 1'b0;
+      last_viol = 1'b0;
       is_edge = 1'b0;
       accept = 1'b0;
       accept_viol = 1'b0;
@@ -124,9 +137,13 @@ package eq_model_pkg;
         timeout_cycles = 0;
         timed_out = 1'b0;
         viol_since_accept = 1'b0;
+        last_clear = 1'b0;
+        last_viol = 1'b0;
       end else if (!armed) begin
         state = Q_OFF;
         if (clear_counters) viol_count = 0;
+        last_clear = 1'b0;
+        last_viol  = 1'b0;
       end else begin
         case (state)
           Q_WAIT: begin
@@ -174,9 +191,18 @@ package eq_model_pkg;
           if (cycle_count < CYCLE_COUNT_MAX) cycle_count++;
           viol_since_accept = 1'b0;
         end
+        // CLEAR_COUNTERS acts first: a violation in the cycle of the clear pulse is counted after the clear
+        if (clear_counters) begin
+          if (viol_count != 0) cov_clear_nonzero++;
+          if (viol) cov_clear_with_viol++;
+          if (viol && viol_count == VIOL_COUNT_MAX) cov_clear_viol_saturated++;
+          if (last_viol) cov_clear_after_viol++;
+          viol_count = 0;
+        end
         if (viol) begin
           viols++;
           viol_total++;
+          if (last_clear) cov_clear_before_viol++;
           if (viol_count < VIOL_COUNT_MAX) viol_count++;
           else cov_viol_saturated++;
           viol_since_accept = 1'b1;
@@ -186,10 +212,8 @@ package eq_model_pkg;
           if (!timed_out) timeout_cycles = cycle_count;
           timed_out = 1'b1;
         end
-        if (clear_counters) begin
-          if (viol_count != 0) cov_clear_nonzero++;
-          viol_count = 0;
-        end
+        last_clear = clear_counters;
+        last_viol  = viol;
       end
       prev_level = level;
     endfunction

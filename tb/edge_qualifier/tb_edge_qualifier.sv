@@ -1,6 +1,6 @@
 // Unit bench for km_edge_qualifier: the filtered bus-clock level is driven directly and every pulse, state and
 // counter is checked each cycle against the reference model; directed scripts also carry their own expected
-// events. Tests (+test=): periods, ringing, saturate, random (default), runstart.
+// events. Tests (+test=): periods, ringing, saturate, clear_viol, random (default), runstart.
 module tb_edge_qualifier;
   import km_pkg::*;
   import eq_model_pkg::*;
@@ -10,6 +10,7 @@ module tb_edge_qualifier;
   localparam int unsigned WATCHDOG_CYCLES = 600000;
   localparam int unsigned MAX_ERRORS = 10;
   localparam int unsigned SAT_TOGGLE_CYCLES = 140000;
+  localparam int unsigned CLEAR_VIOL_STEPS = 6;
 
   typedef enum int {
     EXP_NONE,
@@ -68,7 +69,9 @@ module tb_edge_qualifier;
   bit              checking;
   bit              prev_armed;
   bit              prev_clear_applied;
+  bit              prev_viol_applied;
   bit              clear_pending;
+  bit              clear_aimed;
   string           test_name;
   int              seed;
   // configuration applied with the next cycle
@@ -81,6 +84,9 @@ module tb_edge_qualifier;
   exp_event_e      exp_event          [longint unsigned];
   bit              exp_accept_viol    [longint unsigned];
   int              edge_pos           [$];
+  // directed script: CLEAR_COUNTERS pulses (by offset) and the violation counts to read (by offset)
+  bit              clear_pos          [int];
+  int unsigned     exp_viol_count     [longint unsigned];
   // random level source
   bit              chunk_q            [$];
 
@@ -109,6 +115,10 @@ module tb_edge_qualifier;
              model.cov_accept_falling);
     $display("cover: run_start-while-locked %0d clear-nonzero %0d viol-saturated %0d",
              model.cov_run_start_locked, model.cov_clear_nonzero, model.cov_viol_saturated);
+    $display(
+        "cover: clear-in-viol-cycle %0d clear-before-viol %0d clear-after-viol %0d clear-in-viol-at-full %0d",
+        model.cov_clear_with_viol, model.cov_clear_before_viol, model.cov_clear_after_viol,
+        model.cov_clear_viol_saturated);
     finish_verdict(errors, checks);
   endtask
 
@@ -140,9 +150,11 @@ module tb_edge_qualifier;
       if (timeout_cycles !== COUNT_W'(model.timeout_cycles))
         fail($sformatf("o_timeout_cycles expected %0d got %0d", model.timeout_cycles, timeout_cycles));
     end
-    // independent of the model: CLEAR_COUNTERS empties the violation counter
-    if (prev_clear_applied && rst_n && viol_count !== '0)
-      fail($sformatf("o_viol_count not cleared by clear_counters: %0d", viol_count));
+    // independent of the model's counter: CLEAR_COUNTERS empties the violation counter, and a violation in the
+    // cycle of the clear pulse is counted after the clear
+    if (prev_clear_applied && rst_n && viol_count !== VCOUNT_W'(prev_viol_applied))
+      fail($sformatf("o_viol_count after clear_counters expected %0d got %0d", prev_viol_applied, viol_count
+           ));
     if (script_active) begin
       offset   = cycle - script_base;
       expected = exp_event.exists(offset) ? exp_event[offset] : EXP_NONE;
@@ -164,6 +176,11 @@ module tb_edge_qualifier;
              exp_accept_viol[offset],
              accept_viol
              ));
+      if (exp_viol_count.exists(offset) && viol_count !== VCOUNT_W'(exp_viol_count[offset]))
+        fail(
+            $sformatf(
+            "script offset %0d: o_viol_count expected %0d got %0d", offset, exp_viol_count[offset], viol_count
+            ));
     end
   endtask
 
@@ -200,6 +217,7 @@ module tb_edge_qualifier;
     if (!rst_n) checking = 1'b1;
     prev_armed = armed;
     prev_clear_applied = clear_counters;
+    prev_viol_applied = model.viol;
     #1;
     rst_n = rst_n_next;
     run_start = run_start_next;
@@ -209,9 +227,12 @@ module tb_edge_qualifier;
     max_period = PERIOD_W'(next_max);
     level = active_next ^ next_falling;
     model.eval(run_start, armed, level, falling, min_period, max_period);
-    // a clear in the cycle of a violation is left open by the spec: hold the request one cycle
-    clear_counters = clear_pending && !model.viol;
-    if (clear_counters) clear_pending = 1'b0;
+    // a clear request goes out in this cycle, whatever its violation pulse; an aimed one waits for a violation
+    clear_counters = clear_pending && (!clear_aimed || model.viol);
+    if (clear_counters) begin
+      clear_pending = 1'b0;
+      clear_aimed   = 1'b0;
+    end
     #1;
     check_outputs();
   endtask
@@ -238,6 +259,8 @@ module tb_edge_qualifier;
     exp_event.delete();
     exp_accept_viol.delete();
     edge_pos.delete();
+    clear_pos.delete();
+    exp_viol_count.delete();
   endfunction
 
   function automatic void script_edge(int pos, exp_event_e expected, bit expected_viol);
@@ -274,6 +297,7 @@ module tb_edge_qualifier;
       end
       active = (active_left > 0);
       if (active_left > 0) active_left--;
+      if (clear_pos.exists(pos)) clear_pending = 1'b1;
       cycle_step(1'b1, 1'b0, 1'b1, active);
     end
     script_active = 1'b0;
@@ -410,6 +434,43 @@ module tb_edge_qualifier;
       fail($sformatf("ringing: o_cycle_count expected %0d got %0d", cycles, cycle_count));
   endtask
 
+  // clear_viol, per polarity: violations at offsets 3, 5 and 7 after the reference at 1, a CLEAR_COUNTERS pulse
+  // one cycle before (shift -1), in (0) or one cycle after (+1) the cycle of the violation at 7, then an accept at
+  // period MIN and one more violation; the counts follow from the specification's clear rule
+  task automatic run_clear_viol(bit falling_cfg, int clear_shift);
+    int unsigned min_cfg = $urandom_range(40, 8);
+    int          accept_pos = 1 + int'(min_cfg);
+    configure(falling_cfg, min_cfg, min_cfg + $urandom_range(60));
+    script_clear();
+    script_edge(1, EXP_NONE, 0);
+    script_edge(3, EXP_VIOL, 0);
+    script_edge(5, EXP_VIOL, 0);
+    script_edge(7, EXP_VIOL, 0);
+    script_edge(accept_pos, EXP_ACCEPT, 1);
+    script_edge(accept_pos + 2, EXP_VIOL, 0);
+    clear_pos[7+clear_shift] = 1'b1;
+    exp_viol_count[4] = 1;
+    exp_viol_count[6] = 2;
+    case (clear_shift)
+      -1: begin
+        exp_viol_count[7] = 0;
+        exp_viol_count[8] = 1;
+        exp_viol_count[accept_pos+3] = 2;
+      end
+      0: begin
+        exp_viol_count[7] = 2;
+        exp_viol_count[8] = 1;
+        exp_viol_count[accept_pos+3] = 2;
+      end
+      default: begin
+        exp_viol_count[8] = 3;
+        exp_viol_count[9] = 0;
+        exp_viol_count[accept_pos+3] = 1;
+      end
+    endcase
+    play_script(accept_pos + 6);
+  endtask
+
   // ------------------------------------------------------------------------------------------------
   // Random level source
   // ------------------------------------------------------------------------------------------------
@@ -503,7 +564,9 @@ module tb_edge_qualifier;
     checking = 1'b0;
     prev_armed = 1'b0;
     prev_clear_applied = 1'b0;
+    prev_viol_applied = 1'b0;
     clear_pending = 1'b0;
+    clear_aimed = 1'b0;
     script_active = 1'b0;
     script_base = 0;
     rst_n = 1'b0;
@@ -550,10 +613,21 @@ module tb_edge_qualifier;
           fail($sformatf(
                "violation counter should saturate: got %0d after %0d violations", viol_count, model.viol_total
                ));
+        // the clear is aimed at the next violation, at the full count: the count reads 1 after it
         clear_pending = 1'b1;
+        clear_aimed   = 1'b1;
         for (int unsigned index = 0; index < 2000; index++) cycle_step(1'b1, 1'b0, 1'b1, 1'(index % 2));
         require_cover("violation counter saturated", model.cov_viol_saturated);
         require_cover("clear_counters with a non-zero count", model.cov_clear_nonzero);
+        require_cover("clear_counters in a violation's cycle at the full count",
+                      model.cov_clear_viol_saturated);
+      end
+      "clear_viol": begin
+        for (int unsigned step = 0; step < CLEAR_VIOL_STEPS; step++)
+        run_clear_viol(1'(step / 3), int'(step % 3) - 1);
+        require_cover("clear_counters one cycle before a violation", model.cov_clear_before_viol);
+        require_cover("clear_counters in a violation's cycle", model.cov_clear_with_viol);
+        require_cover("clear_counters one cycle after a violation", model.cov_clear_after_viol);
       end
       "random", "runstart": begin
         // random: long runs with resets now and then; runstart: many short runs re-armed after 1 to 3 cycles
@@ -566,6 +640,7 @@ module tb_edge_qualifier;
         require_cover("run_start while locked", model.cov_run_start_locked);
         if (long_runs) require_cover("clear_counters with a non-zero count", model.cov_clear_nonzero);
         else require_cover("accept", model.accepts);
+        require_cover("clear_counters in a violation's cycle", model.cov_clear_with_viol);
       end
       default: fail($sformatf("unknown test %s", test_name));
     endcase
