@@ -121,12 +121,21 @@ module romread_pack
     end
   end
 
-  // FIFO storage: data flops, qualified by count_r.
+  // FIFO storage. The TKEEP and TLAST entries are reset so that the stream's control outputs are known from
+  // reset on, though they mean nothing while TVALID is low; the data flops are qualified by count_r alone.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fifo_keep_r <= '0;
+      fifo_last_r <= '0;
+    end else if (push) begin
+      fifo_keep_r[wr_ptr_r] <= merged_keep;
+      fifo_last_r[wr_ptr_r] <= i_word_last;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (push) begin
       fifo_data_r[wr_ptr_r] <= merged;
-      fifo_keep_r[wr_ptr_r] <= merged_keep;
-      fifo_last_r[wr_ptr_r] <= i_word_last;
     end
   end
 
