@@ -1,6 +1,7 @@
 // Reference model of the comparator, written from the specification (Comparator, Record format):
-// effective don't-care mask, mismatch and masked difference, two-stage record pipeline, counts, latch, and
-// the run end (Monitor control): while not armed no entry is taken and both stages are discarded.
+// effective don't-care mask, mismatch and masked difference, two-stage record pipeline, counts, latch, the
+// run pair count behind TRIG_INDEX (Monitor control: pair records since the arm, not renumbered by
+// CLEAR_COUNTERS), and the run end: while not armed no entry is taken and both stages are discarded.
 package cmp_model_pkg;
   import km_pkg::*;
 
@@ -39,6 +40,8 @@ package cmp_model_pkg;
     // per-run results
     bit [ 31:0] pair_count;
     bit [ 31:0] mismatch_count;
+    // pair records that left since the arm; only the arm cycle (and reset) clears it
+    bit [ 31:0] run_pair_count;
     bit         div_latched;
     bit [ 31:0] div_index;
     bit [ 31:0] div_a;
@@ -60,6 +63,7 @@ package cmp_model_pkg;
     function void clear_run();
       pair_count = 0;
       mismatch_count = 0;
+      run_pair_count = 0;
       div_latched = 0;
       div_index = 0;
       div_a = 0;
@@ -121,6 +125,7 @@ package cmp_model_pkg;
       end else begin
         if (armed && s2_valid && s2_pair) begin
           pair_count = sat_inc(pair_count);
+          run_pair_count = sat_inc(run_pair_count);
           if (s2_mis) begin
             mismatch_count = sat_inc(mismatch_count);
             if (!div_latched) begin
@@ -132,6 +137,7 @@ package cmp_model_pkg;
             end
           end
         end
+        // a record that leaves in the cycle of the clear pulse is not counted; the run pair count counts it
         if (clear_counters) begin
           pair_count = 0;
           mismatch_count = 0;

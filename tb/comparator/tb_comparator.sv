@@ -1,5 +1,5 @@
 // Unit bench for km_comparator: directed and random entries, masks and run control checked cycle by cycle
-// against an independent model of the specification (Comparator, Record format, Monitor control: run end).
+// against an independent model of the specification (Comparator, Record format, Monitor control).
 module tb_comparator;
   import km_pkg::*;
   import cmp_model_pkg::*;
@@ -40,6 +40,7 @@ module tb_comparator;
   logic [      DATA_W-1:0]             div_b;
   logic [      DATA_W-1:0]             div_diff;
   logic [     COUNT_W-1:0]             pair_count;
+  logic [     COUNT_W-1:0]             run_pair_count;
   logic [     COUNT_W-1:0]             mismatch_count;
 
   km_comparator #(
@@ -75,6 +76,7 @@ module tb_comparator;
       .o_div_b         (div_b),
       .o_div_diff      (div_diff),
       .o_pair_count    (pair_count),
+      .o_run_pair_count(run_pair_count),
       .o_mismatch_count(mismatch_count)
   );
 
@@ -98,6 +100,7 @@ module tb_comparator;
   int unsigned cov_cond_hit;
   int unsigned cov_single;
   int unsigned cov_clear;
+  int unsigned cov_clear_leaving;
   int unsigned cov_reset;
   int unsigned cov_second_mis;
   int unsigned cov_end_in_flight;
@@ -138,6 +141,7 @@ module tb_comparator;
     end
     check_eq("o_pair_count", pair_count, model.pair_count);
     check_eq("o_mismatch_count", mismatch_count, model.mismatch_count);
+    check_eq("o_run_pair_count", run_pair_count, model.run_pair_count);
     // the first divergence may become visible in its record cycle or the cycle after
     first_now = model.s2_valid && model.s2_pair && model.s2_mis && !model.div_latched;
     new_index = model.s2_rec[REC_STAMP_LSB+:32];
@@ -363,10 +367,11 @@ module tb_comparator;
       bit clear = 0;
       if (allow_loss && !run_lost && rng.chance(1)) run_lost = 1;
       if (rng.chance(density)) entry = run_lost ? gen_single(rng.chance(60)) : gen_random_pair();
-      // CLEAR_COUNTERS only in a cycle with no record leaving (same-cycle order is not specified)
-      if (!model.s2_valid && rng.chance(2)) begin
+      // CLEAR_COUNTERS at random, also in a cycle a record leaves (that record is not counted)
+      if (rng.chance(2)) begin
         clear = 1;
         cov_clear++;
+        if (model.s2_valid && model.s2_pair) cov_clear_leaving++;
       end
       tick(entry, 0, clear, 0);
     end
@@ -406,24 +411,59 @@ module tb_comparator;
     checks++;
     if (div_index !== 0 || div_a !== 32'h1234_5678) fail("first divergence latch moved by a later mismatch");
     if (pair_count !== 3 || mismatch_count !== 2) fail("counts after three pairs, two mismatching");
-    // CLEAR_COUNTERS clears the counts but not the first-divergence latch
+    // CLEAR_COUNTERS clears the counts but not the first-divergence latch, and does not renumber the pairs:
+    // the run pair count (pair records since the arm, which TRIG_INDEX is taken from) holds
+    checks++;
+    if (run_pair_count !== 3) fail($sformatf("run pair count %0d after three pairs", run_pair_count));
     tick(idle_entry(), 0, 1, 0);
     tick(idle_entry(), 0, 0, 0);
     checks++;
     if (pair_count !== 0 || mismatch_count !== 0) fail("counts not cleared by CLEAR_COUNTERS");
     if (div_a !== 32'h1234_5678) fail("first divergence cleared by CLEAR_COUNTERS");
+    if (run_pair_count !== 3)
+      fail($sformatf("run pair count %0d after CLEAR_COUNTERS, not 3", run_pair_count));
+    // after the clear the counts restart and the run pair count goes on from the arm
+    tick(gen_pair(32'h0000_0C0C, 32'h0000_0C0C), 0, 0, 0);  // index 3
+    tick(gen_pair(32'h0000_0D0D, 32'h0000_0D0F), 0, 0, 0);  // index 4, mismatch
+    repeat (4) tick(idle_entry(), 0, 0, 0);
+    checks++;
+    if (pair_count !== 2 || mismatch_count !== 1 || run_pair_count !== 5 || div_index !== 0)
+      fail($sformatf(
+           "after the clear: counts %0d/%0d, run pair count %0d (expected 2/1, 5), div_index %0d",
+           pair_count,
+           mismatch_count,
+           run_pair_count,
+           div_index
+           ));
+    // a clear in the cycle a pair record leaves (presented two cycles after its entry): PAIR_COUNT does not
+    // count that record, the run pair count does
+    tick(gen_pair(32'h0000_0E0E, 32'h0000_0E0E), 0, 0, 0);  // index 5
+    tick(idle_entry(), 0, 0, 0);
+    checks++;
+    if (!model.s2_valid) fail("directed clear: the record does not leave in the clear cycle");
+    tick(idle_entry(), 0, 1, 0);
+    tick(idle_entry(), 0, 0, 0);
+    checks++;
+    if (run_pair_count !== 6 || pair_count !== 0 || mismatch_count !== 0)
+      fail($sformatf(
+           "clear with a leaving record: run pair count %0d (expected 6), counts %0d/%0d (expected 0/0)",
+           run_pair_count,
+           pair_count,
+           mismatch_count
+           ));
     // a new run clears the latch; single-side entries never mismatch
     random_config(0);
     start_run();
     tick(idle_entry(), 0, 0, 0);
     checks++;
-    if (div_index !== 0 || div_a !== 0 || div_b !== 0 || div_diff !== 0 || pair_count !== 0)
+    if (div_index !== 0 || div_a !== 0 || div_b !== 0 || div_diff !== 0 || pair_count !== 0 ||
+        run_pair_count !== 0)
       fail("results not cleared in the arm cycle");
     run_lost = 1;
     for (int n = 0; n < 6; n++) tick(gen_single(n[0]), 0, 0, 0);
     repeat (4) tick(idle_entry(), 0, 0, 0);
     checks++;
-    if (mismatch_count !== 0 || pair_count !== 0 || div_b !== 0)
+    if (mismatch_count !== 0 || pair_count !== 0 || run_pair_count !== 0 || div_b !== 0)
       fail("single-side entries counted as pairs or mismatches");
     // a QMASK 0 set always matches; a non-matching qualifier does not apply its mask
     random_config(0);
@@ -468,8 +508,13 @@ module tb_comparator;
     end_run();
     for (int n = 0; n < 20; n++) tick(gen_pair(32'hFFFF_0000 | n, 32'h0000_FFFF), 0, 0, 0);
     checks++;
-    if (pair_count !== 1 || mismatch_count !== 0)
-      fail($sformatf("run end: counts %0d/%0d, expected 1 pair 0 mismatches", pair_count, mismatch_count));
+    if (pair_count !== 1 || mismatch_count !== 0 || run_pair_count !== 1)
+      fail($sformatf(
+           "run end: counts %0d/%0d run pair count %0d, expected 1 pair 0 mismatches",
+           pair_count,
+           mismatch_count,
+           run_pair_count
+           ));
     checks++;
     if (div_index !== 0 || div_a !== 0 || div_b !== 0 || div_diff !== 0)
       fail($sformatf("run end: first divergence latched from a discarded entry (a %h b %h)", div_a, div_b));
@@ -484,8 +529,8 @@ module tb_comparator;
     cov_end_last_record++;
     for (int n = 0; n < 10; n++) tick(gen_pair(32'h1234_0000 | n, 32'h4321_0000), 0, 0, 0);
     checks++;
-    if (pair_count !== 1 || mismatch_count !== 1 || div_index !== 0 || div_a !== 32'h0000_00A5 ||
-        div_b !== 32'h0000_00A4 || div_diff !== 32'h0000_0001)
+    if (pair_count !== 1 || mismatch_count !== 1 || run_pair_count !== 1 || div_index !== 0 ||
+        div_a !== 32'h0000_00A5 || div_b !== 32'h0000_00A4 || div_diff !== 32'h0000_0001)
       fail($sformatf(
            "run end: last armed record: counts %0d/%0d div %0d %h %h %h",
            pair_count,
@@ -495,11 +540,22 @@ module tb_comparator;
            div_b,
            div_diff
            ));
+    // CLEAR_COUNTERS after the run end clears the counts; the run pair count holds until the next arm
+    tick(idle_entry(), 0, 1, 0);
+    tick(idle_entry(), 0, 0, 0);
+    checks++;
+    if (pair_count !== 0 || mismatch_count !== 0 || run_pair_count !== 1 || div_a !== 32'h0000_00A5)
+      fail($sformatf(
+           "clear after the run end: counts %0d/%0d run pair count %0d",
+           pair_count,
+           mismatch_count,
+           run_pair_count
+           ));
     // the next run starts clean: nothing of the discarded entries comes out
     start_run();
     repeat (4) tick(idle_entry(), 0, 0, 0);
     checks++;
-    if (pair_count !== 0 || mismatch_count !== 0 || div_a !== 0)
+    if (pair_count !== 0 || mismatch_count !== 0 || run_pair_count !== 0 || div_a !== 0)
       fail("run end: the next run does not start from cleared results");
   endtask
 
@@ -553,13 +609,14 @@ module tb_comparator;
     if (test_name == "all" || test_name == "random") begin
       checks++;
       if (cov_mismatch == 0 || cov_masked_diff == 0 || cov_single == 0 || cov_clear == 0 ||
-          cov_second_mis == 0 || cov_cond_hit == 0)
+          cov_clear_leaving == 0 || cov_second_mis == 0 || cov_cond_hit == 0)
         fail($sformatf(
-             "coverage: mismatch %0d masked %0d single %0d clear %0d second %0d cond %0d",
+             "coverage: mismatch %0d masked %0d single %0d clear %0d (%0d at a pair) second %0d cond %0d",
              cov_mismatch,
              cov_masked_diff,
              cov_single,
              cov_clear,
+             cov_clear_leaving,
              cov_second_mis,
              cov_cond_hit
              ));

@@ -1,6 +1,7 @@
 // Reference model of the monitor control, written from the specification (Monitor control): run state,
-// trigger causes and their latch, sticky events with set-over-clear, interrupt and strobe time; from the run
-// end (the first IDLE cycle) a record or an aligner loss sets no DIVERGED or ALIGN_LOST event.
+// trigger causes and their latch (TRIG_INDEX: the comparator's run pair count in the trigger cycle), sticky
+// events with set-over-clear, interrupt and strobe time; from the run end (the first IDLE cycle) a record or
+// an aligner loss sets no DIVERGED or ALIGN_LOST event.
 package mon_model_pkg;
   import km_pkg::*;
 
@@ -14,7 +15,7 @@ package mon_model_pkg;
     bit                  rec_valid;
     bit                  rec_mismatch;
     bit                  rec_align_lost;
-    bit [31:0]           pair_count;
+    bit [31:0]           run_pair_count;  // the comparator's pair records since the arm
     bit                  lost_event;
     bit                  timeout_a;
     bit                  timeout_b;
@@ -108,7 +109,8 @@ package mon_model_pkg;
       endcase
       if (take) begin
         trig_cause = causes;
-        trig_index = in.pair_count;
+        // pair records since the arm before this cycle; CLEAR_COUNTERS does not renumber them
+        trig_index = in.run_pair_count;
         trigger_r  = 1;
       end
     endfunction

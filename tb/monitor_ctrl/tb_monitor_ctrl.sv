@@ -20,7 +20,7 @@ module tb_monitor_ctrl;
   logic                         rec_valid;
   logic                         rec_mismatch;
   logic                         rec_align_lost;
-  logic        [   COUNT_W-1:0] pair_count;
+  logic        [   COUNT_W-1:0] run_pair_count;
   logic                         lost_event;
   logic                         timeout_a;
   logic                         timeout_b;
@@ -52,7 +52,7 @@ module tb_monitor_ctrl;
       .i_rec_valid     (rec_valid),
       .i_rec_mismatch  (rec_mismatch),
       .i_rec_align_lost(rec_align_lost),
-      .i_run_pair_count(pair_count),
+      .i_run_pair_count(run_pair_count),
       .i_lost_event    (lost_event),
       .i_timeout_a     (timeout_a),
       .i_timeout_b     (timeout_b),
@@ -86,13 +86,13 @@ module tb_monitor_ctrl;
   bit          [NUM_CAUSES-1:0] cur_enable;
   bit          [NUM_EVENTS-1:0] cur_irq_enable;
   bit                           cur_ext;
-  bit          [          31:0] cur_pairs;
+  bit          [          31:0] cur_run_pairs;  // the comparator's pair records since the arm
   // random-traffic stand-in for the capture's end
   int                           done_countdown;
   end_reason_e                  done_reason;
   bit                           run_lost;
   // coverage of the required cases
-  int unsigned                  cov_cause_alone       [NUM_CAUSES];
+  int unsigned                  cov_cause_alone                                               [NUM_CAUSES];
   int unsigned                  cov_idle_source;
   int unsigned                  cov_multi;
   int unsigned                  cov_disarm_armed;
@@ -139,7 +139,7 @@ module tb_monitor_ctrl;
     in.trig_enable = cur_enable;
     in.irq_enable = cur_irq_enable;
     in.trig_ext = cur_ext;
-    in.pair_count = cur_pairs;
+    in.run_pair_count = cur_run_pairs;
     in.cap_end_reason = END_NONE;
     return in;
   endfunction
@@ -158,7 +158,7 @@ module tb_monitor_ctrl;
     rec_valid = in.rec_valid;
     rec_mismatch = in.rec_mismatch;
     rec_align_lost = in.rec_align_lost;
-    pair_count = in.pair_count;
+    run_pair_count = in.run_pair_count;
     lost_event = in.lost_event;
     timeout_a = in.timeout_a;
     timeout_b = in.timeout_b;
@@ -265,12 +265,12 @@ module tb_monitor_ctrl;
       cur_enable = 1 << k;
       arm();
       quiet_cycles(2);
-      cur_pairs = rng.rnd32();
+      cur_run_pairs = rng.rnd32();
       tick(with_cause(quiet(), k));
       check(trigger_now === 1'b1, $sformatf("cause %0d alone did not trigger", k));
       tick(quiet());
       check(
-          trig_cause === NUM_CAUSES'(1 << k) && trig_index === cur_pairs && trigger === 1'b1 &&
+          trig_cause === NUM_CAUSES'(1 << k) && trig_index === cur_run_pairs && trigger === 1'b1 &&
             state === MON_TRIGGERED && events[EV_TRIGGERED] === 1'b1,
           $sformatf("cause %0d: TRIG_CAUSE %b TRIG_INDEX %0d state %0d", k, trig_cause, trig_index, state));
       finish_capture(k == CAUSE_TIMEOUT ? END_TIMEOUT : END_POST_LEN);
@@ -309,9 +309,9 @@ module tb_monitor_ctrl;
     // the first cause wins; later causes change nothing
     cur_enable = 6'b11_1111;
     arm();
-    cur_pairs = 32'd77;
+    cur_run_pairs = 32'd77;
     tick(with_cause(quiet(), CAUSE_VIOLATION));
-    cur_pairs = 32'd78;
+    cur_run_pairs = 32'd78;
     tick(with_cause(quiet(), CAUSE_SOFTWARE));
     tick(with_cause(quiet(), CAUSE_MISMATCH));
     check(trig_cause === 6'b00_1000 && trig_index === 32'd77, "a later cause moved the trigger latch");
@@ -430,7 +430,7 @@ module tb_monitor_ctrl;
           in.rec_valid = 1;
           if (run_lost) in.rec_align_lost = 1;
           else in.rec_mismatch = rng.chance(15);
-          if (!run_lost) cur_pairs++;
+          if (!run_lost) cur_run_pairs++;
         end
         if (!run_lost && rng.chance(1)) begin
           run_lost = 1;
@@ -440,8 +440,8 @@ module tb_monitor_ctrl;
         in.timeout_b = rng.chance(2);
         in.viol_a = rng.chance(3);
         in.viol_b = rng.chance(3);
-        if (rng.chance(1)) cur_pairs = rng.rnd32();
-        in.pair_count = cur_pairs;
+        if (rng.chance(1)) cur_run_pairs = rng.rnd32();
+        in.run_pair_count = cur_run_pairs;
         if (model.state == MON_TRIGGERED) begin
           if (done_countdown < 0) begin
             done_countdown = rng.urange(0, 25);
@@ -541,7 +541,7 @@ module tb_monitor_ctrl;
     cur_enable = TRIG_ENABLE_RESET;
     cur_irq_enable = 0;
     cur_ext = 0;
-    cur_pairs = 0;
+    cur_run_pairs = 0;
     done_countdown = -1;
     seed = seed_arg();
     test_name = test_arg("all");

@@ -167,6 +167,9 @@ package km_ref_pkg;
     bit [DATA_W-1:0] div_diff;
     bit [COUNT_W-1:0] pair_cnt;
     bit [COUNT_W-1:0] mismatch_cnt;
+    // spec, Monitor control: TRIG_INDEX counts the pair records since the arm; CLEAR_COUNTERS clears
+    // PAIR_COUNT but does not renumber the pairs, so this count is cleared in the arm cycle only
+    bit [COUNT_W-1:0] run_pair_cnt;
 
     // ---- monitor control
     bit trig_sync_first;
@@ -297,6 +300,7 @@ package km_ref_pkg;
       div_diff = '0;
       pair_cnt = '0;
       mismatch_cnt = '0;
+      run_pair_cnt = '0;
       trig_cause = '0;
       trig_index = '0;
       lost_record_seen = 0;
@@ -653,11 +657,12 @@ package km_ref_pkg;
           viol_pending[s] = 0;
           cycles_cnt[s]   = sat_inc32(cycles_cnt[s]);
         end
+        // spec, Edge qualifier: a violation in the cycle of the clear pulse is counted after the clear
+        if (cmd_clear_counters) viol_cnt[s] = '0;
         if (viol_pulse[s]) begin
           viol_pending[s] = 1;
           viol_cnt[s] = sat_inc16(viol_cnt[s]);
         end
-        if (cmd_clear_counters) viol_cnt[s] = '0;
         if (timeout_pulse[s] && !timeout_seen[s]) begin
           timeout_seen[s]   = 1;
           timeout_cycles[s] = cycles_cnt[s];  // no accept in a timeout cycle, so this is the count so far
@@ -744,7 +749,7 @@ package km_ref_pkg;
       if (trigger_now) begin
         trigger = 1;
         trig_cause = fired;
-        trig_index = pair_cnt;
+        trig_index = run_pair_cnt;
         busy = 1;
         busy_known = 1;
       end
@@ -764,6 +769,7 @@ package km_ref_pkg;
       last_record_pair = armed && rec_out.valid && rec_out.pair;
       if (armed && rec_out.valid && rec_out.pair) begin
         pair_cnt = sat_inc32(pair_cnt);
+        run_pair_cnt = sat_inc32(run_pair_cnt);
         if (rec_out.mismatch) begin
           mismatch_cnt = sat_inc32(mismatch_cnt);
           later_strobe_cycle.push_back(longint'(rec_out.later_strobe));

@@ -595,6 +595,9 @@ module tb_top #(
     bit use_start;
     int sw_trigger_after;  // bus cycles after the marker; -1: wait for the enabled causes
     int slip_after;  // bus cycles after the marker: the lagging side slips one more cycle; -1 none
+    int unsigned clear_at_pairs;  // CLEAR_COUNTERS while ARMED once this many pair records left; 0 none
+    bit sw_trigger_clear;  // the SW_TRIGGER write also carries CLEAR_COUNTERS
+    bit clear_in_trigger;  // CLEAR_COUNTERS once more while TRIGGERED
     tready_mode_e tready_mode;
     int unsigned tready_permille;
     int unsigned tready_low_hold;  // TREADY_LOW: cycles to hold after the capture ends before draining
@@ -635,6 +638,9 @@ module tb_top #(
     run.use_start        = 1;
     run.sw_trigger_after = 100;
     run.slip_after       = -1;
+    run.clear_at_pairs   = 0;
+    run.sw_trigger_clear = 0;
+    run.clear_in_trigger = 0;
     run.tready_mode      = TREADY_RANDOM;
     run.tready_permille  = 700;
     run.tready_low_hold  = 0;
@@ -849,6 +855,32 @@ module tb_top #(
     return count;
   endfunction
 
+  // CLEAR_COUNTERS while ARMED, once the model counts that many pair records since the arm; PAIR_COUNT and
+  // MISMATCH_COUNT are read on both sides of it (the observer matches each read with the model)
+  int unsigned clear_armed_pairs;  // pair records since the arm that the clear took out of PAIR_COUNT
+  int unsigned clear_armed_mismatches;  // MISMATCH_COUNT (model) just before the clear
+  bit clear_triggered_done;  // a CLEAR_COUNTERS was performed while TRIGGERED
+
+  task automatic clear_counters_armed(int unsigned pairs, int unsigned max_cycles);
+    int unsigned count;
+    count = 0;
+    while (model.run_pair_cnt < pairs && model.state == MON_ARMED && count < max_cycles) begin
+      @(posedge clk);
+      count++;
+    end
+    intent(model.state == MON_ARMED && model.run_pair_cnt >= pairs, $sformatf(
+           "ARMED with %0d pair records before the CLEAR_COUNTERS (model %0d)", pairs, model.run_pair_cnt));
+    reg_read(REG_PAIR_COUNT);
+    reg_read(REG_MISMATCH_COUNT);
+    clear_armed_mismatches = model.mismatch_cnt;
+    cmd(CMD_CLEAR_COUNTERS);
+    // ARMED after the call returned, so ARMED at its commit edge too (nothing re-arms in between)
+    intent(last_exp == RESP_OKAY && model.state == MON_ARMED, "CLEAR_COUNTERS performed while ARMED");
+    clear_armed_pairs = model.run_pair_cnt - model.pair_cnt;
+    reg_read(REG_PAIR_COUNT);
+    reg_read(REG_MISMATCH_COUNT);
+  endtask
+
   task automatic do_run(run_t run, string label);
     longint      marker;
     int unsigned bus_wait;
@@ -879,6 +911,9 @@ module tb_top #(
     seq.marker = marker;
     for (int j = 0; j < int'(run.div_count); j++)
       board_b.diverge_at[marker+run.div_first+j*run.div_spacing] = run.div_bits;
+    clear_armed_pairs = 0;
+    clear_triggered_done = 0;
+    if (run.clear_at_pairs > 0) clear_counters_armed(run.clear_at_pairs, bus_wait);
     if (run.slip_after >= 0) begin
       wait_bus_index(board_a, marker + run.slip_after, bus_wait);
       reg_read(REG_SKEW);
@@ -888,9 +923,18 @@ module tb_top #(
     end
     if (run.sw_trigger_after >= 0) begin
       wait_bus_index(board_a, marker + run.sw_trigger_after, bus_wait);
-      if (model.trigger_cycle < 0 && model.state == MON_ARMED) cmd(CMD_SW_TRIGGER);
+      if (model.trigger_cycle < 0 && model.state == MON_ARMED)
+        reg_write(REG_CMD,
+                  32'(1 << CMD_SW_TRIGGER) | (run.sw_trigger_clear ? 32'(1 << CMD_CLEAR_COUNTERS) : 0));
     end
     wait_trigger(bus_wait);
+    if (run.clear_in_trigger && model.state == MON_TRIGGERED) begin
+      cmd(CMD_CLEAR_COUNTERS);
+      // TRIGGERED after the call returned, so TRIGGERED at its commit edge too
+      clear_triggered_done = last_exp == RESP_OKAY && model.state == MON_TRIGGERED;
+      reg_read(REG_PAIR_COUNT);
+      reg_read(REG_TRIG_INDEX);
+    end
     wait_capture_end(bus_wait);
     if (run.tready_mode == TREADY_LOW) begin
       wait_cycles(run.tready_low_hold);
@@ -2030,6 +2074,178 @@ module tb_top #(
     run_and_wait(run, "run with the default MIN_PERIOD and MAX_PERIOD");
   endtask
 
+  // the pair index of the one record with the TRIGGER flag (beat 2), in the model's packet or as streamed;
+  // -1 if there is not exactly one
+  function automatic longint trigger_record_index(bit streamed);
+    rec_t   recs  [$];
+    longint found;
+    int     count;
+    recs  = streamed ? sink.received : model.pkt;
+    found = -1;
+    count = 0;
+    foreach (recs[i]) begin
+      if (recs[i][REC_FLAGS_LSB+FLAG_TRIGGER]) begin
+        found = longint'(recs[i][REC_STAMP_LSB+:32]);
+        count++;
+      end
+    end
+    return (count == 1) ? found : -1;
+  endfunction
+
+  // CLEAR_COUNTERS while ARMED clears PAIR_COUNT and MISMATCH_COUNT but does not renumber the pairs: TRIG_INDEX
+  // is the number of pair records since the arm before the trigger cycle (Monitor control), for a MISMATCH
+  // trigger the diverging pair's index, which is also beat 2 of the trigger record. Runs: the plain case (bus
+  // period 24, equal data, one bit differs at pair 50, clear at pair 20); a noisy MISMATCH run with a second
+  // clear while TRIGGERED; SOFTWARE triggers after the clear, one after mismatches that the clear took out of
+  // MISMATCH_COUNT, one whose SW_TRIGGER write also clears. Each ends with a CLEAR_COUNTERS in IDLE.
+  task automatic test_clear_trig();
+    for (int variant = 0; variant < 5; variant++) begin
+      run_t          run;
+      string         label;
+      bit            by_mismatch;
+      bit     [31:0] trig_index;
+      bit     [31:0] div_index;
+      bit     [31:0] mismatches;
+      longint        streamed_index;
+      run                  = default_run();
+      run.period           = 24;
+      run.offset_a         = 6;
+      run.offset_b         = 6;
+      run.phase            = 0;
+      run.pre_trig         = 4;
+      run.post_len         = 2;
+      run.trig_enable      = 6'(1 << CAUSE_MISMATCH);
+      run.sw_trigger_after = -1;
+      run.irq_enable       = 9'(1 << EV_DIVERGED);
+      run.seq_check        = 1;
+      run.clear_at_pairs   = 20;
+      by_mismatch          = 1;
+      case (variant)
+        0: begin
+          run.div_count  = 1;
+          run.div_first  = 50;
+          run.div_bits   = DIV_BIT_STD;
+          run.expect_div = 1;
+          label          = "MISMATCH trigger at pair 50 after a clear at pair 20";
+        end
+        1: begin
+          random_floats(run);
+          run.period          = trng.range(16, 40);
+          run.offset_a        = trng.range(0, 15);
+          run.offset_b        = trng.range(0, 15);
+          run.ring_max        = (run.offset_a < 6 && run.offset_b < 6) ? 2 : 0;
+          run.glitch_permille = 60;
+          run.skew            = trng.range(-int'(MAX_SKEW), int'(MAX_SKEW));
+          run.phase           = (run.skew == 0) ? trng.range(1, 4) : run.period / 2 + trng.range(-1, 1);
+          keep_strobes_in_window(run);
+          run.div_count        = 2;
+          run.div_first        = trng.range(30, 150);
+          run.div_spacing      = trng.range(12, 30);
+          run.div_bits         = random_div_bits(run);
+          run.clear_at_pairs   = trng.range(1, int'(run.div_first) - 4);
+          run.pre_trig         = pre_len(trng.range(0, 100));
+          run.post_len         = trng.range(30, 80);
+          run.clear_in_trigger = 1;
+          run.expect_div       = 1;
+          label                = "noisy MISMATCH trigger, clears while ARMED and while TRIGGERED";
+        end
+        2: begin
+          random_floats(run);
+          run.glitch_permille  = 60;
+          run.skew             = trng.range(-int'(MAX_SKEW), int'(MAX_SKEW));
+          run.phase            = (run.skew == 0) ? trng.range(1, 4) : run.period / 2 + trng.range(-1, 1);
+          run.trig_enable      = 6'(1 << CAUSE_SOFTWARE);
+          run.clear_at_pairs   = trng.range(5, 40);
+          run.sw_trigger_after = int'(run.clear_at_pairs + MAX_SKEW) + trng.range(10, 80);
+          run.pre_trig         = pre_len(trng.range(0, 100));
+          run.post_len         = trng.range(2, 40);
+          by_mismatch          = 0;
+          label                = "SOFTWARE trigger after a clear";
+        end
+        3: begin
+          // three divergences before the clear, one after it; SOFTWARE only, so none triggers
+          run.offset_a         = trng.range(0, 15);
+          run.offset_b         = trng.range(0, 15);
+          run.trig_enable      = 6'(1 << CAUSE_SOFTWARE);
+          run.div_count        = 4;
+          run.div_first        = trng.range(3, 12);
+          run.div_spacing      = trng.range(10, 16);
+          run.div_bits         = random_div_bits(run);
+          run.clear_at_pairs   = run.div_first + 2 * run.div_spacing + 3;
+          run.sw_trigger_after = int'(run.div_first + 3 * run.div_spacing) + trng.range(8, 40);
+          run.post_len         = trng.range(2, 20);
+          by_mismatch          = 0;
+          label                = "SOFTWARE trigger after a clear that took three mismatches out of the count";
+        end
+        default: begin
+          run.trig_enable      = 6'(1 << CAUSE_SOFTWARE);
+          run.clear_at_pairs   = trng.range(5, 30);
+          run.sw_trigger_after = int'(run.clear_at_pairs) + trng.range(10, 60);
+          run.sw_trigger_clear = 1;
+          run.post_len         = trng.range(2, 20);
+          by_mismatch          = 0;
+          label                = "SW_TRIGGER and CLEAR_COUNTERS in one write, after an earlier clear";
+        end
+      endcase
+      run_and_wait(run, label);
+      trig_index = model_reg(REG_TRIG_INDEX);
+      div_index  = model_reg(REG_DIV_INDEX);
+      mismatches = model_reg(REG_MISMATCH_COUNT);
+      $display("%s: clear after %0d pairs, TRIG_INDEX %0d, PAIR_COUNT %0d, pairs since the arm %0d", label,
+               clear_armed_pairs, trig_index, model_reg(REG_PAIR_COUNT), model.run_pair_cnt);
+      intent(model.trigger && model.pkt_final, {label, ": triggered and captured"});
+      intent(clear_armed_pairs > 0 && clear_armed_pairs <= trig_index, $sformatf(
+             "the clear while ARMED fell after %0d pair records, before the trigger (TRIG_INDEX %0d)",
+             clear_armed_pairs,
+             trig_index
+             ));
+      intent(model_reg(REG_PAIR_COUNT) < model.run_pair_cnt, "PAIR_COUNT counts from the clear");
+      intent(trigger_record_index(0) == longint'(trig_index), $sformatf(
+             "model: trigger record pair index %0d, TRIG_INDEX %0d", trigger_record_index(0), trig_index));
+      // the stream as the DUT sent it (every record already matched with the model's)
+      streamed_index = trigger_record_index(1);
+      km_log::check(streamed_index == longint'(trig_index), $sformatf(
+                    "%s: streamed trigger record pair index %0d, model TRIG_INDEX %0d",
+                    label,
+                    streamed_index,
+                    trig_index
+                    ));
+      if (by_mismatch) begin
+        intent(model_reg(REG_TRIG_CAUSE) == 32'(1 << CAUSE_MISMATCH), "trigger by the mismatch");
+        intent(
+            trig_index == run.div_first && div_index == run.div_first, $sformatf(
+            "TRIG_INDEX %0d and DIV_INDEX %0d, the diverging pair %0d", trig_index, div_index, run.div_first
+            ));
+      end else begin
+        intent(model_reg(REG_TRIG_CAUSE) == 32'(1 << CAUSE_SOFTWARE), "trigger by SW_TRIGGER");
+      end
+      if (variant == 0) intent(model_reg(REG_PRE_COUNT) == 4, "four pre-trigger records, the fifth triggers");
+      if (run.clear_in_trigger) intent(clear_triggered_done, "CLEAR_COUNTERS performed while TRIGGERED");
+      if (variant == 3) begin
+        intent(
+            clear_armed_mismatches == 3 && mismatches == 1 && div_index == run.div_first &&
+                 model.events[EV_DIVERGED],
+            $sformatf(
+            "mismatches %0d before the clear, %0d after; DIV_INDEX %0d kept",
+            clear_armed_mismatches,
+            mismatches,
+            div_index
+            ));
+      end
+      // in IDLE a clear takes the counts to 0 and leaves TRIG_INDEX and the first divergence
+      cmd(CMD_CLEAR_COUNTERS);
+      intent(last_exp == RESP_OKAY && model.state == MON_IDLE, "CLEAR_COUNTERS in IDLE accepted");
+      reg_read(REG_PAIR_COUNT);
+      reg_read(REG_MISMATCH_COUNT);
+      reg_read(REG_TRIG_INDEX);
+      reg_read(REG_DIV_INDEX);
+      intent(model_reg(REG_PAIR_COUNT) == 0 && model_reg(REG_MISMATCH_COUNT) == 0,
+             "CLEAR_COUNTERS in IDLE: counts 0");
+      intent(model_reg(REG_TRIG_INDEX) == trig_index && model_reg(REG_DIV_INDEX) == div_index,
+             "CLEAR_COUNTERS in IDLE: TRIG_INDEX and DIV_INDEX kept");
+    end
+  endtask
+
   // ------------------------------------------------------------------------------------------------
   // End of test: targets and verdict
   // ------------------------------------------------------------------------------------------------
@@ -2140,6 +2356,7 @@ module tb_top #(
       "rand_init": test_rand_init();
       "after_end": test_after_end();
       "arm_minmax": test_arm_minmax();
+      "clear_trig": test_clear_trig();
       default: km_log::fail({"unknown test ", test_name});
     endcase
     wait_cycles(40);
