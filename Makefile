@@ -50,10 +50,11 @@ format:
 
 # Every bench tb/<name>/ has files.f (paths from the repository root) and a top module tb_<name>.
 # BENCH_RULE(name, build folder, extra flags): the normal build and the coverage build share it. A bench that
-# includes another bench's files.f (a parameter variant) is rebuilt when that bench's files change too.
+# includes another bench's files.f or names its files (a parameter variant) is rebuilt when they change too.
 define BENCH_RULE
 $(2)/$(1)/Vtb_$(1): $(wildcard rtl/*.sv rtl/*/*.sv rtl/*.f rtl/*/*.f tb/common/* tb/$(1)/* \
-  $(addsuffix /*,$(shell sed -n 's|^-f \(tb/[^ ]*\)/files\.f.*|\1|p' tb/$(1)/files.f)))
+  $(addsuffix /*,$(shell sed -n 's|^-f \(tb/[^ ]*\)/files\.f.*|\1|p' tb/$(1)/files.f)) \
+  $(shell grep -o '^tb/[^ ]*' tb/$(1)/files.f))
 	mkdir -p $(2)
 	$(VERILATOR) $(TB_VFLAGS) $(3) --top-module tb_$(1) -f tb/$(1)/files.f --Mdir $(2)/$(1) -o Vtb_$(1) \
 	  > $(2)/$(1).build.log 2>&1 || { tail -40 $(2)/$(1).build.log; exit 1; }
@@ -103,15 +104,20 @@ pnr:
 	cd $(BUILD)/pnr && KM_ROOT=$(CURDIR) $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/$(SYN_DIR)/config.mk \
 	  WORK_HOME=$(abspath $(BUILD))/pnr NUM_CORES=$(JOBS) $(FLOW_TARGET)
 
-# The sign-off figures of the last make pnr run (syn/flow_report.tcl): per corner setup/hold WNS and TNS, router
-# DRC count, unrouted nets, cells and area. Fails on a missing result or report.
+# The sign-off figures of the last make pnr run (syn/flow_report.tcl): per corner setup/hold WNS and TNS,
+# the same by path class, the asynchronous inputs' bound and spread per group (KM_ASYNC_GROUPS in config.mk),
+# router DRC count, unrouted nets, cells and area. Fails on a missing result or report. REPORT_LOG_DIR puts
+# the report's log outside the run's log folder, for a run whose folder must stay as it is.
+REPORT_LOG_DIR ?=
 pnr_report:
 	cd $(BUILD)/pnr && KM_ROOT=$(CURDIR) $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/$(SYN_DIR)/config.mk WORK_HOME=$(abspath $(BUILD))/pnr run \
-	  RUN_SCRIPT=$(CURDIR)/syn/flow_report.tcl RUN_LOG_NAME_STEM=flow_report
+	  RUN_SCRIPT=$(CURDIR)/syn/flow_report.tcl RUN_LOG_NAME_STEM=flow_report \
+	  $(if $(REPORT_LOG_DIR),LOG_DIR=$(abspath $(REPORT_LOG_DIR)))
 
 # Gate-level release checks on a block's routed netlist (after make pnr BLOCK=<block>; outside the per-landing
-# CI); make gatesim BLOCK=<match|sig|meter> runs both, NETLIST= picks another netlist of that block.
+# CI); make gatesim BLOCK=<match|sig|meter|replay|busdec|romread> runs both, NETLIST= picks another netlist of
+# that block.
 # gatesim_top: the block's top-level bench on the netlist under Verilator, one test (GATE_TEST, a short line of
 # the bench's own list). The platform's UDP flop model is replaced by tb/gate/asap7_dff_verilator.v (Verilator
 # mis-evaluates it); combinational cells as shipped, a RAM macro by its project model (rtl/model/).
@@ -121,14 +127,25 @@ ASAP7_CELLS  := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_BENCH_match := top
 GATE_BENCH_sig   := sig_top
 GATE_BENCH_meter := meter_top
+GATE_BENCH_replay  := replay_top
+GATE_BENCH_busdec  := busdec_top
+GATE_BENCH_romread := romread_top
 GATE_FILES_match := tb/gate/top_files.f
 GATE_FILES_sig   := tb/gate/sig_top_files.f
 GATE_FILES_meter := tb/gate/meter_top_files.f
+GATE_FILES_replay  := tb/gate/replay_top_files.f
+GATE_FILES_busdec  := tb/gate/busdec_top_files.f
+GATE_FILES_romread := tb/gate/romread_top_files.f
 GATE_RAM_match   := rtl/model/fakeram_256x128.sv
 GATE_RAM_meter   := rtl/model/fakeram7_64x256.sv
+GATE_RAM_replay  := rtl/model/fakeram_256x128.sv
+GATE_RAM_busdec  := rtl/model/fakeram_256x128.sv
 GATE_TEST_match  := +test=diverge +seed=1
 GATE_TEST_sig    := +test=single +seed=1
 GATE_TEST_meter  := +test=periods +seed=1
+GATE_TEST_replay  := +test=capture_all +seed=11
+GATE_TEST_busdec  := +test=cycles_20m +seed=4
+GATE_TEST_romread := +test=pulsed +seed=1
 GATE_BENCH    = $(GATE_BENCH_$(BLOCK))
 GATE_TEST    ?= $(GATE_TEST_$(BLOCK))
 GATE_SEED    ?= $(or $(patsubst +seed=%,%,$(filter +seed=%,$(GATE_TEST))),1)

@@ -21,9 +21,9 @@ set_load 4 $sync_outputs
 
 # The oscillator inputs are asynchronous to i_clk by design: each enters a two-flop synchronizer
 # (km_sync_2ff), so no clock relation exists to check and hold is not checked on them. Their delay to the
-# first flop is bounded instead, with clock latency ignored, to a fifth of a sample (500 ps): each oscillator
-# input then reach their synchronizers within 500 ps of one another and so stay within one sample of their
-# relative timing at the pins. make pnr_report prints the spread per bus.
+# first flop is bounded instead, with clock latency ignored, to a fifth of a sample (500 ps), so an edge is seen
+# in the sample it arrives in or the next. The channels are independent: make pnr_report prints the bound's
+# slack and the delays, and their spread means nothing here.
 set async_max_delay [expr {$clk_period * 0.2}]
 set async_inputs    [get_ports {i_osc*}]
 set_input_delay 0 -clock core_clk $async_inputs

@@ -4,3 +4,6 @@
 lint_off -rule PINNOTFOUND -file "*tb/top/tb_top.sv" -match "Parameter not found: *"
 lint_off -rule PINNOTFOUND -file "*tb/sig_top/tb_sig_top.sv" -match "Parameter not found: *"
 lint_off -rule PINNOTFOUND -file "*tb/meter_top/tb_meter_top.sv" -match "Parameter not found: *"
+lint_off -rule PINNOTFOUND -file "*tb/replay_top/tb_replay_top.sv" -match "Parameter not found: *"
+lint_off -rule PINNOTFOUND -file "*tb/busdec_top/tb_busdec_top.sv" -match "Parameter not found: *"
+lint_off -rule PINNOTFOUND -file "*tb/romread_top/tb_romread_top.sv" -match "Parameter not found: *"
