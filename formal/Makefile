@@ -25,12 +25,16 @@ all: $(RESULTS)
 	    *) echo "failed: $$job $$task ($$status), see $(BUILD)/$$job.$$task/logfile.txt"; bad=1 ;; \
 	  esac; done < <(cat $(RESULTS)); exit $$bad
 
+# Wall-clock limit per task, above every task's own sby timeout: sby was seen to stay alive after logging a FAIL
+# when its other engine had been stopped under make -j, so a stuck task is ended and reads as it logged it (or
+# ERROR), never waits for CI's limit.
+TASK_WALL ?= 900
 # A task's result line: unit, task, mode, status, winning engine, depth, wall-clock seconds. Always rerun.
 $(BUILD)/%.result: FORCE
 	@mkdir -p $(BUILD)
 	@job=$(word 1,$(subst ., ,$*)); task=$(word 2,$(subst ., ,$*)); dir=$(BUILD)/$*; \
 	echo "sby $$job.sby $$task"; \
-	$(SBY) -f -d $$dir $$job.sby $$task > $(BUILD)/$*.log 2>&1; \
+	timeout --kill-after=30 $(TASK_WALL) $(SBY) -f -d $$dir $$job.sby $$task > $(BUILD)/$*.log 2>&1; \
 	log=$$dir/logfile.txt; \
 	status=$$(cut -d' ' -f1 $$dir/status 2>/dev/null || echo ERROR); \
 	mode=$$(sed -n 's/^mode *//p' $$dir/config.sby | head -1); \

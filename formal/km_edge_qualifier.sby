@@ -1,5 +1,6 @@
 # Edge qualifier: accept, violation and timeout pulses against the specification's state table.
 # prove: smtbmc k-induction (with the helper invariants) and abc pdr in parallel; the first proof wins.
+# Depth 8: the base case reaches a clear pulse in a violation's cycle (step 6) and the count after it.
 [tasks]
 prove     max15
 prove_max4096 max4096
@@ -7,10 +8,10 @@ cover     max15
 
 [options]
 prove: mode prove
-prove: depth 4
+prove: depth 8
 prove: timeout 300
 prove_max4096: mode prove
-prove_max4096: depth 4
+prove_max4096: depth 8
 prove_max4096: timeout 300
 cover: mode cover
 cover: depth 24

@@ -1,5 +1,5 @@
 // Proof harness for km_edge_qualifier: a reference of the specification's state table, checked against the
-// unit's pulses with immediate assertions. The environment keeps the configuration legal and static while armed.
+// unit's pulses and violation count with immediate assertions. The environment keeps the configuration legal and static while armed.
 module km_edge_qualifier_props
   import km_pkg::*;
 #(
@@ -23,6 +23,7 @@ module km_edge_qualifier_props
   localparam int unsigned GAP_W = PERIOD_W + 1;
   localparam logic [GAP_W-1:0] GAP_ONE = GAP_W'(1);
   localparam logic [GAP_W-1:0] GAP_FULL = '1;
+  localparam logic [VCOUNT_W-1:0] VIOL_COUNT_FULL = '1;
   // encoding of the unit's state enum, for the helper invariants only
   localparam logic [1:0] QUAL_OFF_CODE = 2'd0;
   localparam logic [1:0] QUAL_WAIT_CODE = 2'd1;
@@ -106,6 +107,14 @@ module km_edge_qualifier_props
   logic                ref_timeout;
   logic                accept_seen_r;
   logic [   GAP_W-1:0] since_accept_r;
+  // previous-cycle values for the violation count: reset, arm, clear pulse, the table's violation, the count
+  logic                rst_n_prev_r;
+  logic                run_start_prev_r;
+  logic                clear_prev_r;
+  logic                ref_viol_prev_r;
+  logic [VCOUNT_W-1:0] viol_count_prev_r;
+  logic [VCOUNT_W-1:0] viol_count_up;
+  logic                clear_with_viol;
 
   assign edge_now = (i_level != level_prev_r) && (i_level == !i_falling);
   assign active = i_armed && !i_run_start && run_r;
@@ -114,6 +123,18 @@ module km_edge_qualifier_props
                         && (since_ref_r <= i_max_period);
   assign ref_viol = active && locked_r && edge_now && (since_ref_r < i_min_period);
   assign ref_timeout = active && counting_r && !edge_now && (since_ref_r == i_max_period);
+  // the count's normal step: one more per violation, saturating at the all-ones value
+  assign viol_count_up = (viol_count_prev_r == VIOL_COUNT_FULL) ? viol_count_prev_r
+                         : viol_count_prev_r + VCOUNT_W'(ref_viol_prev_r);
+  assign clear_with_viol = i_clear_counters && ref_viol && !i_run_start;
+
+  always_ff @(posedge i_clk) begin
+    rst_n_prev_r      <= i_rst_n;
+    run_start_prev_r  <= i_run_start;
+    clear_prev_r      <= i_clear_counters;
+    ref_viol_prev_r   <= ref_viol;
+    viol_count_prev_r <= o_viol_count;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -177,6 +198,16 @@ module km_edge_qualifier_props
       p_pulses_exclusive : assert ((32'(o_accept) + 32'(o_viol) + 32'(o_timeout)) <= 32'd1);
       p_no_pulse_unarmed : assert (active || !(o_accept || o_viol || o_timeout));
       p_locked_exact : assert (o_locked == (run_r && locked_r));
+      // violation count: zero after reset and after the arm cycle; after a clear pulse (not the arm cycle)
+      // the violation of the clear's own cycle, counted after the clear; otherwise one more per violation,
+      // saturating
+      p_viol_count_reset : assert (rst_n_prev_r || (o_viol_count == '0));
+      p_viol_count_arm : assert (!(rst_n_prev_r && run_start_prev_r) || (o_viol_count == '0));
+      p_viol_count_clear :
+      assert (!(rst_n_prev_r && !run_start_prev_r && clear_prev_r)
+              || (o_viol_count == VCOUNT_W'(ref_viol_prev_r)));
+      p_viol_count_step :
+      assert (!(rst_n_prev_r && !run_start_prev_r && !clear_prev_r) || (o_viol_count == viol_count_up));
 `ifdef KIND_HELPERS
       // helper invariants for k-induction: the unit's state and counter follow the reference
       h_level_prev : assert (u_dut.level_prev_r == level_prev_r);
@@ -204,6 +235,12 @@ module km_edge_qualifier_props
       c_accept_after_viol : cover (o_accept_viol);
       c_timeout : cover (o_timeout);
       c_relock_after_timeout : cover (run_r && !counting_r && edge_now && active);
+      // a clear pulse in a violation's cycle, with violations already counted before it
+      c_clear_with_viol : cover (clear_with_viol && (o_viol_count != '0));
+      // and the cycle after it: the count restarted at one
+      c_count_one_after_clear :
+      cover (rst_n_prev_r && !run_start_prev_r && clear_prev_r && ref_viol_prev_r && (viol_count_prev_r != '0)
+             && (o_viol_count == VCOUNT_W'(1)));
     end
   end
 

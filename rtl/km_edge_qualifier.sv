@@ -269,6 +269,25 @@ module km_edge_qualifier
   a_viol_complete :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_armed && !i_run_start && (state_r == QUAL_LOCKED) && edge_now && count_below_min |-> o_viol);
+  // Violation count: a clear pulse outside the arm cycle restarts it at that cycle's own violation (counted
+  // after the clear); with no clear and no arm it counts each violation and saturates. The arm cycle's clear
+  // is in a_run_start_clears. Previous-cycle values, none from a reset cycle.
+  logic                sva_viol_restart_r;
+  logic                sva_viol_counting_r;
+  logic [VCOUNT_W-1:0] sva_viol_cleared_r;
+  logic [VCOUNT_W-1:0] sva_viol_up_r;
+  always_ff @(posedge i_clk) begin
+    sva_viol_restart_r <= i_rst_n && i_clear_counters && !i_run_start;
+    sva_viol_counting_r <= i_rst_n && !i_clear_counters && !i_run_start;
+    sva_viol_cleared_r <= VCOUNT_W'(o_viol);
+    sva_viol_up_r <= (viol_count_r == VIOL_COUNT_FULL) ? viol_count_r : viol_count_r + VCOUNT_W'(o_viol);
+  end
+  a_viol_count_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    sva_viol_restart_r |-> viol_count_r == sva_viol_cleared_r);
+  a_viol_count_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    sva_viol_counting_r |-> viol_count_r == sva_viol_up_r);
 `endif
 
 endmodule

@@ -55,6 +55,7 @@ so `bounded.txt` lists none. The whole run took about 3 minutes of wall time in 
 | edge qualifier | two accepted edges at least MIN apart (`p_accept_gap`) | `prove`, `prove_max4096` | proven |
 | edge qualifier | timeout exactly when the counter reaches MAX without an edge (`p_timeout_exact`) | `prove`, `prove_max4096` | proven |
 | edge qualifier | violation exactly per the table; pulses exclusive; none unarmed or in the arm cycle | `prove`, `prove_max4096` | proven |
+| edge qualifier | violation count: zero after reset and the arm cycle; after a clear pulse outside the arm cycle, the violation of the clear's own cycle (counted after the clear); otherwise one more per violation, saturating at 16'hFFFF (`p_viol_count_clear`, `p_viol_count_step`) | `prove`, `prove_max4096` | proven |
 | pin front end | accepted cycles at least 2 x FILTER_LEN apart (`p_accept_rate`) | `prove_len2/3` | proven |
 | strobe sampler | within a run, bus cycles at least 2 x FILTER_LEN apart (`p_valid_rate`); none unarmed | `prove` | proven |
 | skew aligner | skew is count_A - count_B; `o_lost` follows the skew rule | `control_skew1..7` | proven |
@@ -136,9 +137,9 @@ parallel per prove task):
 | km_capture_ctrl | cover_depth4 | cover | PASS | smtbmc yices | 16 | 1 |
 | km_capture_ctrl | prove_depth4 | prove | PASS | smtbmc yices k-ind | 4 | 1 |
 | km_capture_ctrl | prove_depth8 | prove | PASS | smtbmc yices k-ind | 4 | 2 |
-| km_edge_qualifier | cover | cover | PASS | smtbmc yices | 24 | 1 |
-| km_edge_qualifier | prove | prove | PASS | smtbmc yices k-ind | 4 | 1 |
-| km_edge_qualifier | prove_max4096 | prove | PASS | smtbmc yices k-ind | 4 | 1 |
+| km_edge_qualifier | cover | cover | PASS | smtbmc yices | 24 | 0 |
+| km_edge_qualifier | prove | prove | PASS | smtbmc yices k-ind | 8 | 0 |
+| km_edge_qualifier | prove_max4096 | prove | PASS | smtbmc yices k-ind | 8 | 1 |
 | km_glitch_filter | cover_len3 | cover | PASS | smtbmc yices | 12 | 0 |
 | km_glitch_filter | prove_len2 | prove | PASS | smtbmc yices k-ind | 4 | 0 |
 | km_glitch_filter | prove_len3 | prove | PASS | smtbmc yices k-ind | 5 | 0 |
@@ -222,7 +223,17 @@ first varies from run to run.
 ## Helpers and what is not proven
 
 - Edge qualifier: without the `h_` helpers k-induction ends UNKNOWN (step trace starts with the unit's state
-  and the reference apart) and abc pdr proves it alone; with the state and counter mapping k-induction closes.
+  and the reference apart) and abc pdr proves `prove` alone but had no answer on `prove_max4096` within its 300 s
+  (rerun with the violation count properties in); with the state and counter mapping k-induction closes both.
+  The violation count properties need no helper of their own. The prove tasks run at depth 8 so that the base
+  case reaches a clear pulse in a violation's cycle (`c_clear_with_viol`, with violations counted before it, step 6;
+  `c_count_one_after_clear`, step 7). A planted fault on a copy, the clear winning over that cycle's violation,
+  fails `p_viol_count_clear` in the base case of both prove tasks (step 5) and leaves `c_count_one_after_clear`
+  unreached; `a_viol_count_clear` stops the unit bench on it. The saturating step is proven, but no cover reaches
+  it: it needs 65,535 violations, beyond any BMC depth here (the unit bench's saturate test reaches it). A planted
+  fault that drops the saturation leaves `prove` undecided (the step fails, abc pdr had no answer after 200 s), so
+  the base case alone would not show it. The qualifier's rows of the results table are from a run of its tasks
+  alone (`make -C formal JOBS=km_edge_qualifier`), not from a whole run.
 - Skew aligner: the step traces started from both FIFOs full after the loss, then from A holding MAX_SKEW+1
   and B nearly full; `h_occ_a_lead_bound` (A never holds more than MAX_SKEW+1) and `h_occ_total` (both
   together at most MAX_SKEW+2) close it. Without the rate assumption abc pdr finds a real B overflow after a
