@@ -23,7 +23,9 @@ register and a configuration write while running. The companions reuse the monit
 Changes to the monitor since release 1.0: its register file now uses the shared slave port, so every register
 access takes one core cycle more (a field changes, and BVALID rises, at the edge after the later AW/W handshake;
 command pulses follow one cycle later than before; reads return the value of the cycle after the AR handshake;
-`doc/spec.rst`, "Register access timing"). Nothing else in its function changed.
+`doc/spec.rst`, "Register access timing"). TRIG_INDEX now counts pair records from the arm also when
+CLEAR_COUNTERS is written while armed (before, it counted from the clear; `doc/spec.rst`, "Monitor control").
+Nothing else in its function changed.
 
 ## Layout
 
@@ -40,7 +42,7 @@ command pulses follow one cycle later than before; reads return the value of the
 | `tests/cases/` | test lists (`<bench> <test> <plusargs>`), `known_issues.txt`, the mutant lists `mutants*.tsv` |
 | `tests/` | test runner, coverage script and exclusions, mutant runner and tables (`mutants.md`), eqy proofs of equivalent mutants (`equiv/`) |
 | `formal/` | SymbiYosys proofs of every block and of the slave port (`formal/README.md`) |
-| `syn/`, `syn/<block>/` | OpenROAD-flow-scripts settings and timing constraints per block; `syn/flow_report.tcl` the sign-off figures; `syn/ram_hold_margin.tcl` the post-global-route hold margin at SRAM macros |
+| `syn/`, `syn/<block>/` | OpenROAD-flow-scripts settings and timing constraints per block; `syn/flow_report.tcl` the sign-off figures; `syn/cts_repair.tcl` the clock-tree repair with a larger hold-buffer budget; `syn/ram_hold_margin.tcl` the post-global-route hold margin at SRAM macros |
 
 ## Build and test
 
@@ -51,11 +53,10 @@ The test command (what CI runs):
 
     make lint elab test formal coverage mutants
 
-The whole command took 63 min in `.ci/run` on a clean clone with an empty HOME, on an 8-core machine that other
-builds shared for its first 20 minutes: lint and elaboration of the six blocks, 692 test lines (692 passed, 0
-failed), 90 proof tasks (all PASS, about 3 min at four at a time), coverage (every bench rebuilt, every line
-rerun), 60 mutants (monitor 505 s, signature analyzer 233 s). Five test lines were added after that run (the
-squarer's unit bench and the meter's `events_strobe`); they passed on their own with `make test`.
+The whole command took 34 min in `.ci/run` on a clean clone with an empty HOME, on an 8-core machine that two
+layouts shared throughout: lint and elaboration of the six blocks, 705 test lines (705 passed, 0 failed), 90
+proof tasks (all PASS), coverage (every bench rebuilt, every line rerun), 60 mutants (monitor 318 s, signature
+analyzer 126 s).
 
 - `make lint`: Verilator `-Wall` and slang on each block (`BLOCKS`, default `match sig meter replay busdec
   romread`), and Verible's format check on every `.sv` file.
@@ -75,10 +76,26 @@ squarer's unit bench and the meter's `events_strobe`); they passed on their own 
   of the RTL and run against its test line, or proved equivalent with eqy.
 - `make pnr BLOCK=<block>` (optionally `FLOW_TARGET=<stage>`): the OpenROAD flow on ASAP7 into `build/pnr`;
   `make pnr_report BLOCK=<block>` (optionally `KM_REPORT_STAGE=<stage>`) prints per corner setup and hold WNS/TNS
-  and violator counts, router DRC count, unrouted nets, cells and area, and fails on a missing report. Release
-  only, not part of CI.
-- `make gatesim`: after `make pnr`, the block's top-level bench on the routed netlist (one test) and a
-  start-from-X reset check in Icarus (`tb/gate/`). Release only, not part of CI.
+  and violator counts; the same by path class (input port to register or macro, register to output port, input
+  to output, internal, asynchronous input under its bound) and the worst of all paths from the synchronous
+  inputs and to the outputs; per asynchronous group (`KM_ASYNC_GROUPS` in the block's `config.mk`) the bound's
+  slack and the least and greatest delay to the first synchronizer flop and their spread; then router DRC count,
+  unrouted nets, cells and area. It fails on a missing report, a group that matches no port, or an endpoint that
+  fits no class. Release only, not part of CI.
+- `make gatesim BLOCK=<block>`: after `make pnr`, the block's top-level bench on the routed netlist (one test)
+  and a start-from-X reset check in Icarus (`tb/gate/`), for all six blocks. Release only, not part of CI.
+
+Timing constraints (`syn/constraints.sdc`, `syn/<block>/constraints.sdc`): one 2.5 ns clock with 50 ps of
+uncertainty for setup and hold. Every synchronous input may change from the clock edge itself to 750 ps after it
+(`set_input_delay -min 0 -max 750`) and is driven by a BUFx2 cell; every synchronous output is needed 750 ps
+before the next edge and must hold 25 ps after it (`set_output_delay -max 750 -min -25`, the receiving flop's
+hold) into 4 fF. The asynchronous inputs (board pins, trigger and probe inputs) have no clock relation, so hold is
+not checked on them (the one timing exception, with its reason in each file); instead their delay to the first
+synchronizer flop is bounded to 500 ps, a fifth of a sample, with clock latency ignored, so the pins of one bus
+keep their relative timing to within a sample. Because an input may change at the edge, every synchronous input,
+the reset among them, needs about 120 ps of hold buffers at the fast corner behind the block's clock tree;
+`syn/cts_repair.tcl` gives the clock-tree repair a budget of 60% of the cells for them (with the flow's default
+of 20% the repair ran out of buffers in both blocks tried, the ROM reader and the signature analyzer).
 
 ## Status
 
@@ -91,23 +108,24 @@ mutants) are from the `.ci/run` named above; the layout figures name their `make
 |---|---|---|
 | lint, elaboration | `make lint elab` | clean (waivers: the byte-lane address bits the word-index function ignores, inline in each register file; in each companion one file waiver for the monitor constants of `km_pkg` that the reused primitives bring in unused) |
 | unit tests | `make test` | glitch filter, edge qualifier, strobe sampler, skew aligner (MAX_SKEW 1, 4, 7), comparator, capture ring with readout (DEPTH 8 and 256), register file (two parameter sets, on the shared master), monitor control, each against its own model; the shared slave port (27 runs, ADDR_W 8 and 12: every AW/W order, gaps, held-low BREADY/RREADY, a read and a write in flight, reset mid-transaction; latencies measured: 1 cycle to the field change and BVALID, 1 to RVALID, 3 cycles between back-to-back accesses) |
-| top-level tests | `make test` | 68 runs of `tb/top` and `tb/top_small` against the reference model (list below); `tb/refcheck` checks the model alone |
-| coverage | `make coverage` | line 100% (107/107 points) and branch 100% (198/198) over the monitor's files (with the shared primitives and the slave port) after the excluded ranges of `tests/coverage_waivers.txt` (constant functions, each with its reason); every cover point hit |
-| proofs | `make formal` | glitch filter, edge qualifier, pin front end, strobe sampler, skew aligner, capture ring, and the shared slave port (every accepted request gets exactly one response, in order per channel; no ready while its holding register is full); see `formal/README.md` |
+| top-level tests | `make test` | 73 runs of `tb/top` and `tb/top_small` against the reference model (list below); `tb/refcheck` checks the model alone |
+| coverage | `make coverage` | line 100% (108/108 points) and branch 100% (202/202) over the monitor's files (with the shared primitives and the slave port) after the excluded ranges of `tests/coverage_waivers.txt` (constant functions, each with its reason); every cover point hit |
+| proofs | `make formal` | glitch filter, edge qualifier (with the violation count after a clear), pin front end, strobe sampler, skew aligner, capture ring, and the shared slave port (every accepted request gets exactly one response, in order per channel; no ready while its holding register is full); see `formal/README.md` |
 | mutants | `make mutants` | 30 planted faults (seed in `tests/mutants.md`), 15 in control logic; six rows moved with the register file's move to the shared port (five within `km_axil_regs.sv`, m02 to `km_axil_slave.sv`, where its text now stands): 27 killed by their test, 3 proved equivalent with eqy, none waived |
-| layout | `make pnr`, `make pnr_report` | not rerun to the end on this RTL: a run from synthesis was stopped in detailed routing after 2.6 hours on a machine shared with the block work. The last routed figures are of the 1.0 register file (direct channel logic): setup WNS +605.7 ps (WC), +832.7 ps (BC); hold WNS +54.2 ps (WC), +3.2 ps (BC); no violating endpoint; DRC 0; unrouted 0; 21,602 cells without fill |
-| gate level | `make gatesim` | on a synthesis netlist of this RTL (`1_2_yosys.v`; no routed netlist of it exists): `gatesim_top` (`diverge`, seed 1) passed with the RTL's figures (latency 6 cycles, pre-trigger records intact, 1.00 beats per cycle, 0 false divergences); `gatesim_reset` (Icarus, platform cell models, from all-X): every control output known after reset, 298 checks, 0 errors. Not yet run on a routed netlist |
+| layout | `make pnr`, `make pnr_report` | run to the end from a clean clone of this RTL (the RTL has changed since only in assertions; 51 min on 4 cores), extracted parasitics: setup WNS +407.4 ps (WC), +465.2 ps (BC); hold WNS +63.3 ps (WC), +1.0 ps (BC); no violating endpoint. Port paths: hold from the synchronous inputs +236.9 ps (WC), +51.0 ps (BC), to the outputs +283.4, +100.3 ps. Asynchronous inputs: bound met (worst slack +425.7 ps), delay to the first flop 51.8 to 62.6 ps (WC); spread side A 10.6 ps, side B 6.7 ps (WC), 3.2 and 1.1 ps (BC). DRC 0; unrouted 0; 23,222 cells without fill, 4,150 of them hold buffers |
+| gate level | `make gatesim` | on the routed netlist of that run (`6_final.v`): `gatesim_top` (`diverge`, seed 1) passed with the RTL's figures (latency 6 cycles, pre-trigger records intact, 1.00 beats per cycle, 0 false divergences); `gatesim_reset` (Icarus, platform cell models, from all-X): every control output known after reset, 298 checks, 0 errors |
 
 Monitor targets (`make test`, the two top-level benches; a miss fails the test): 0 false divergences with
-glitches of up to FILTER_LEN-1 samples on every pin (all 68 runs); divergence flagged 6 core cycles after the
-later sample of its pair (required at most 8; 36 runs); all pre-trigger records intact (68 runs, including
+glitches of up to FILTER_LEN-1 samples on every pin (all 73 runs); divergence flagged 6 core cycles after the
+later sample of its pair (required at most 8; 41 runs); all pre-trigger records intact (73 runs, including
 overflow under TREADY held low); stream 1.00 beats per cycle while TREADY is high.
 
 Top-level tests (`tests/cases/top.txt`, `top_small.txt`): `match`, `diverge` (every skew, several sample offsets),
 `random`, `skew_max` (MAX_SKEW held, then MAX_SKEW+1), `glitch` (FILTER_LEN-1 versus FILTER_LEN samples on data
 and clock), `trig_first` (trigger in the first armed cycle after reset), `backpressure` (POST_LEN beyond the free
 ring with TREADY held low, and a slow TREADY), `bad_access`, `cfg_armed`, `arm_busy`, `arm_minmax`, `after_end`,
-`bus_stop`, `period`, `period_max`, `reset_op` (reset while armed, mid-transaction and mid-stream), `rand_init`.
+`bus_stop`, `period`, `period_max`, `reset_op` (reset while armed, mid-transaction and mid-stream), `rand_init`,
+`clear_trig` (CLEAR_COUNTERS while armed, then a MISMATCH or SOFTWARE trigger: TRIG_INDEX counts from the arm).
 
 ### Signature analyzer and period and duty meter
 
@@ -119,8 +137,8 @@ ring with TREADY held low, and a slow TREADY), `bad_access`, `cfg_armed`, `arm_b
 | proofs | `make formal` | gate control, LFSR bank, result path (scaled) | divider engine (scaled), round-robin arbiter, shared squarer (no period lost or squared twice, every waiting channel granted within N-1 cycles), chunk FIFO |
 | mutants | `make mutants` | 30 planted faults drawn with `shuf` (seed in `tests/mutants_sig.md`), 15 in control logic: 30 killed (sig18 and sig28 only by RTL assertions); the tests `cmd_bytes` and `fast_run` were written for the survivors sig09 and sig14 after reading their lines | `make mutants MUTANT_BLOCKS=meter` (not in the default run): 30 drawn (`tests/mutants_meter.md`): 25 killed (met09, met11, met12, met19, met26, met30 only by RTL assertions; `tb/meter_sq_pipe` and `events_strobe` written for met16 and met14), met18 and met21 waived as equivalent by reading (not proven), met04, met10 and met13 survive (judged equivalent, not proven): the list fails |
 | size | `make pnr BLOCK=meter FLOW_TARGET=synth` | - | 43,942 cells after synthesis (8,331 flops) against the budget of at most 30,000 after the whole flow: missed (known issues) |
-| layout | `make pnr BLOCK=...` | not rerun to the end on this RTL (stopped in detailed routing, see the monitor's row); last routed figures, of the 1.0 register file: setup +681.2 ps (WC), hold +15.9 ps (BC), DRC 0, unrouted 0, 10,465 cells | not run past synthesis on this RTL |
-| gate level | `make gatesim BLOCK=... NETLIST=...` | on a synthesis netlist of this RTL: `single` passed (0 wrong signatures of 64, latency 2 cycles); reset check 232 checks, 0 errors | on synthesis netlists of two intermediate versions of the rebuilt meter, not of the committed RTL: `periods` passed on one (96 quotients, 0 mismatches); reset check 265 checks, 0 errors on both |
+| layout | `make pnr BLOCK=...`, `make pnr_report` | to the end from a clean clone of this RTL (44 min on 2 cores), extracted parasitics: setup +428.4 ps (WC, the asynchronous inputs' bound), +466.5 ps (BC); hold +86.9 ps (WC), +15.9 ps (BC); no violating endpoint; port hold from the inputs +185.3 / +49.1 ps (WC / BC), to the outputs +194.5 / +66.3 ps; probe bus delay 52.1 to 60.6 ps, spread 8.5 ps (WC), 2.1 ps (BC); DRC 0, unrouted 0, 11,460 cells without fill | not run past synthesis on this RTL |
+| gate level | `make gatesim BLOCK=... NETLIST=...` | on the routed netlist of that run: `single` passed (0 wrong signatures of 64, latency 2 cycles); reset check 232 checks, 0 errors | on a synthesis netlist of this RTL (`1_2_yosys.v`, 43,942 cells): `periods` passed (96 quotients, 0 mismatches); reset check 265 checks, 0 errors |
 
 Signature analyzer targets (`tests/cases/sig_top.txt`): zero wrong signatures with glitches of up to
 FILTER_LEN-1 samples on every input; every clock edge at the filter's bound taken (600 of 600 at CHANNELS 16, 1
@@ -140,9 +158,10 @@ zero false STUCK or OUT_OF_RANGE with glitches of up to FILTER_LEN-1 samples.
 |---|---|---|---|---|
 | unit tests | `make test` | 28 lines: sequencer with prefetch, timing generator, compare, each against its own model | 27 lines: front end (FILTER_LEN 2 and 8), cycle decoder, filter/trigger, each against its own model | 13 lines: sequencer, sampler, CRC/sum unit (bitwise CRC from the definition; check value 0xCBF43926 for "123456789") |
 | top-level tests | `make test` | 52 lines at WIDTH 32 and 8: a register-file/counter chip on a tri-state bus with output delays, driven only through `o_dut_drive`/`o_dut_oe` (stuck, slow, wrong-word variants); AXI4-Stream source with TVALID gaps and sink with random and held-low TREADY; reference model checking every output every cycle | 27 lines at FILTER_LEN 2 and 4: a Z80 bus-functional model running instruction sequences (every prefix, HALT, INT, NMI, BUSRQ/BUSAK, RESET, WAIT generator, pin delays, CLK ringing, glitches, faulty board) at 2.5, 4, 8 and 20 MHz CLK; reference model of every record, counter and register | 53 lines at ADDR_W 11, 16, 20 and DATA_W 8, 16: ROM model from published read timing (access from address, CE and OE, float time, data undefined until valid), pull-ups, weak bits, stuck-low and shorted pins; cycle reference model of every beat, TKEEP, CRC, sum and event |
-| coverage | `make coverage` | line 100% (110/110), branch 100% (164/164), no exclusion; every cover point hit | line 100% (95/95), branch 100% (160/160), no exclusion; every cover point hit | line 100% (82/82), branch 100% (146/146), no exclusion; every cover point hit |
+| coverage | `make coverage` | line 100% (110/110), branch 100% (164/164), no exclusion; every cover point hit | line 100% (95/95), branch 100% (160/160), no exclusion; every cover point hit | line 100% (84/84), branch 100% (148/148), no exclusion; every cover point hit |
 | proofs | `make formal` | period exactly PERIOD in every state; slot order against a reference successor; pins released in the cycle after STOP or the end; the load never writes past DEPTH-1 (WIDTH 8, DEPTH 4/8, SEQ_LEN 2/3) | cycle decoder state machine (one record per strobe pair); filter and trace (stop POST_COUNT records after the trigger); records FIFO never overflows and drops exactly when full (DEPTH 4/8/256) | sequencer timing (every address exactly its programmed cycles, CE/OE never low outside a read, address stable while OE is low); packer never loses or repeats a word; FIFO never overflows |
-| synthesis and timing | `make pnr BLOCK=... FLOW_TARGET=cts`, `make pnr_report KM_REPORT_STAGE=4_cts` | placement parasitics: setup WNS +478.1 ps (WC), +1070.2 ps (BC); hold +48.1 ps (WC), 0.0 ps (BC); no violating endpoint; 19,675 cells without fill | placement parasitics: setup +631.4 ps (WC), +1277.0 ps (BC); hold +90.7 ps (WC), +20.0 ps (BC); no violating endpoint; 12,854 cells without fill | `make pnr BLOCK=romread` to the end, extracted parasitics (`6_final`): setup +1022.1 ps (WC), +1390.7 ps (BC); hold +85.5 ps (WC), +15.9 ps (BC); no violating endpoint; DRC 0; unrouted 0; 6,970 cells without fill |
+| layout | `make pnr BLOCK=...`, `make pnr_report` | to the end from a clean clone of this RTL (65 min on 2 cores), extracted parasitics: setup +430.1 ps (WC, the asynchronous inputs' bound), +467.1 ps (BC); hold +62.9 ps (WC), +5.6 ps (BC); no violating endpoint; port hold from the inputs +193.5 / +46.1 ps (WC / BC), to the outputs +262.7 / +108.7 ps; response pins' delay 52.2 to 59.2 ps, spread 7.0 ps (WC), 1.4 ps (BC); DRC 0, unrouted 0, 22,858 cells without fill (3,789 hold buffers) | to the end (36 min on 2 cores): setup +393.9 ps (WC, the bound), +452.1 ps (BC); hold +81.9 ps (WC), +15.0 ps (BC); no violating endpoint; port hold from the inputs +214.5 / +58.5 ps, to the outputs +263.6 / +108.5 ps; Z80 pins' delay 39.9 to 91.8 ps, spread 51.9 ps (WC), 22.7 ps (BC); DRC 0, unrouted 0, 14,214 cells without fill (3,607 hold buffers) | to the end (19 min on 2 cores): setup +410.2 ps (WC, the bound), +457.0 ps (BC); hold +87.8 ps (WC), +18.0 ps (BC); no violating endpoint; port hold from the inputs +148.1 / +33.2 ps, to the outputs +180.6 / +56.4 ps; data pins' delay 51.9 to 84.3 ps, spread 32.3 ps (WC), 12.7 ps (BC); DRC 0, unrouted 0, 7,493 cells without fill (1,777 hold buffers) |
+| gate level | `make gatesim BLOCK=... NETLIST=...` | on the routed netlist of that run: `capture_all` passed (1,280 records at PERIOD 4, none dropped; 170,484 checks, 0 errors); reset check 2,608 checks, 0 errors | on the routed netlist: `cycles_20m` passed (0 missed and 0 false of 893 bus cycles, record latency 3 cycles); reset check 430 checks, 0 errors | on the routed netlist: `pulsed` passed (0 wrong bytes, none lost or repeated, CRC equal to the model's, every address step exact); reset check 1,156 checks, 0 errors (a first run on a synthesis netlist found TKEEP and TLAST unknown after reset; the packer now resets them) |
 
 Replay targets (`tests/cases/replay_top.txt`): every period exactly PERIOD core cycles at PERIOD 4 through every
 instruction, repeat, pass and wait boundary (0 wrong of 391 and 338 intervals); CAPTURE_ALL at PERIOD 4 with
@@ -172,29 +191,50 @@ Shared:
   found no further cut that keeps the specification (8,331 flops, most with an enable, each a mux cell; a gate is
   held in the channel's slot, the divider's copy and the result bank; the register read mux spans about 2,350
   bits). Synthesis with abc for area instead of `-noabc` gave 43,250. The meter was therefore not routed.
-- Layouts not rerun to the end on this state: `make pnr` of the monitor and of the signature analyzer on the new
-  register files ran to detailed routing and were stopped there (2.6 and 2.2 hours on a machine shared with the
-  rest of this change); their last routed figures are of the release-1.0 register files. `make gatesim` of the
-  monitor, the analyzer and the meter therefore ran on synthesis netlists only (zero-delay Verilator with the
-  project's flop model, and the Icarus reset check), not on routed ones; the reset check tests that control
-  outputs are known, not their reset values, for one input state and one reset length.
+- `make gatesim` runs the top-level test at zero delay (Verilator with the project's flop model), so unknown
+  values show only in the Icarus reset check; that check tests that control outputs are known, not their reset
+  values, for one input state and one reset length. The monitor's, analyzer's and meter's reset benches do not
+  list BRESP and RRESP; the bus-cycle decoder's gate bench reads the FIFO count through the netlist's `stored`
+  net names and stops if they are renamed.
+- Hold buffers at every synchronous input (1,761 to 3,450 per block at clock-tree repair, see the layout rows):
+  the constraints let an input change at the clock edge itself while the block's flops sit behind its clock tree
+  (about 95 ps at the fast corner in the ROM reader, plus 50 ps of uncertainty). An integration whose neighbouring flops share a
+  balanced tree could set a larger `-min` and save most of them; the figures here are for `-min 0`.
+- `make pnr_report`: the asynchronous inputs' delays are late (max) arrivals at each corner, since hold is not
+  analysed on them and the timer reports no early arrival; the path classes take each endpoint's worst path, so
+  a port path behind a worse internal path at the same endpoint shows only in the "worst of all port paths"
+  line.
 - The shared master model's checks rely on Verilator 5.052 resuming its edge counter before the edge's
   non-blocking updates (the slave port bench's cycle-exact checks confirm it); no other simulator was tried. A
   call made while the DUT is held in reset is lost, so benches call `abort()` at reset.
 - Coverage counts Verilator's points only: continuous assignments and pure wiring carry no line point. A cover
   point counts as hit when any of its instances in any bench hits it.
-- CI time: 63 min for the test command (above the half-hour aim), most of it in building every bench twice
-  (for `make test` and for `make coverage`) and the two mutant runs; measured on a machine that other builds
-  shared for part of the run, not on an idle one.
+- CI time: 34 min for the test command (above the half-hour aim), most of it in building every bench twice
+  (for `make test` and for `make coverage`) and the two mutant runs; measured on a machine that two layouts
+  shared, not on an idle one.
 - Repeated text: the six register files and the tops repeat the AXI4-Lite port list and the connections of the
-  slave-port instance (ports, not logic); the new blocks' unit benches repeat their clock and reset boilerplate.
+  slave-port instance (ports, not logic), and so do the six gate-level reset benches in their block instances;
+  each gate-level file list repeats its bench's list without the RTL; the new blocks' unit benches repeat their
+  clock and reset boilerplate.
 - Saturation of the 32-bit counters of every block is not reached in simulation (2^32 events); only increments,
   clears and, where narrow, saturation are checked.
 
 Monitor:
-- The hold closure of the last routed run rests on a 10 ps hold margin and an 80 ps uncertainty on the SRAM
-  macro's clock pin in the post-global-route repair only (`syn/ram_hold_margin.tcl`); its worst fast-corner hold
-  slack was +3.2 ps.
+- The hold closure of the routed run rests on a 10 ps hold margin and an 80 ps uncertainty on the SRAM macro's
+  clock pin in the post-global-route repair only (`syn/ram_hold_margin.tcl`); its worst fast-corner hold slack
+  is +1.0 ps (internal paths).
+- TRIG_INDEX and the pair counts saturate at 2^32-1 while the pair index in the records and DIV_INDEX wraps, so
+  after 2^32 pairs (about 3 minutes at a 25 MHz bus clock) a MISMATCH trigger's TRIG_INDEX no longer equals its
+  pair index; the specification does not say which of the two is meant.
+- The glitch filter's shift bound (specification, "Glitch filter") holds only while a level lasts at least
+  3 x FILTER_LEN - 2 samples; a shorter bus-clock phase (FILTER_LEN 3 with phases under 7 samples, which
+  MIN_PERIOD 8 allows, or FILTER_LEN 4 and more at 25 MHz) can lose a cycle to a glitch, which the specification
+  does not state. The top-level bench does not place glitches next to transitions with a strobe at the
+  3 x (FILTER_LEN-1) limit, so that sentence is not tested at its bound.
+- A CLEAR_COUNTERS in the exact cycle a record leaves the comparator, or a violation is taken, is tested in the
+  unit benches (and proven for the violation count), not at top level: the master's random gaps do not time a
+  write to that cycle. The monitor control bench drives the run pair count with arbitrary values, not as the
+  comparator makes it.
 - `make gatesim` runs the netlist in Verilator with the project's one-line model of the ASAP7 flop
   (`tb/gate/asap7_dff_verilator.v`): with the platform's flop model Verilator mis-evaluated the netlist; Icarus is
   used only for the reset check, since it races between flops at different clock-buffer depths.
@@ -215,6 +255,8 @@ Monitor:
   sequence of the port (one every three cycles) runs only in the slave port's unit bench.
 
 Signature analyzer:
+- Reading GATE_COUNT before and after a group of result reads does not show a CLEAR followed by a gate closing
+  in between (the count reads 1 both times), so the specification's consistency rule has that hole.
 - Proofs are scaled (gate at GATE_W 4 and 6, LFSR bank at CHANNELS 1, 2 and 32, result path at CHANNELS 1 and 2);
   the clock-decision tasks are proven by abc pdr alone; the result proof does not cover the MISMATCH and UNSTABLE
   masks, the fast-clock count or the selected-channel read-out.
@@ -243,20 +285,20 @@ Period and duty meter:
   20 MHz), SUM_PERIOD and SUM_HIGH above 2^32 at top level.
 
 Vector replay sequencer:
-- Not routed: timing is from clock-tree synthesis with placement parasitics, and the fast-corner hold slack there
-  is exactly 0.0 ps (a 20 ps margin at clock-tree repair ran out of buffers); the post-global-route hold script is
-  configured but not yet exercised on this block. The worst setup path is the LOAD_ADDR write decode into the
-  `o_load_tready` output.
+- Fast-corner hold closes at +5.6 ps (internal paths) after the post-global-route repair with its 10 ps margin;
+  clock-tree repair runs with no margin (a 20 ps margin there once ran out of buffers, before the budget was
+  raised; not tried again).
 - Proofs at WIDTH 8, DEPTH 4/8, SEQ_LEN 2/3; reset in operation is proven for the timing and memory units only;
   the sequencer proof uses bitwuzla (yices did not finish its step); the record, compare and register units are
   not proven. Some proof properties (slot data, the exact end and abort equations, the pin format table) have
   no concurrent SVA counterpart in the RTL; `a_slot_order` uses the unit's own successor function.
 - Unit benches run at WIDTH 32 only; the vector memory, records and register file have no unit bench; loading
   takes five cycles per vector; the chip model's delays are the bench's own figures, not a data sheet's.
+- The specification does not say that the records' period stamp wraps at 2^32 (about 43 s at PERIOD 4 with
+  SEQ_REPEAT 0), and it gives the cycle in which the current-vector stamp is cleared in two ways (the RTL clears
+  it at the start pulse, three cycles after RUN).
 
 Bus-cycle decoder:
-- Not routed: timing from clock-tree synthesis with placement parasitics; fast-corner hold rests on a 20 ps
-  margin (2,257 hold buffers).
 - The Z80 figures (which clock edge starts and ends each strobe, where WAIT is sampled, automatic wait states)
   are typed in from the Zilog Z80 CPU User Manual, section "Timing", without a copy at hand to check them; the
   DATA_OFFSET reset value (2 samples before the trailing edge) is not checked against the manual's data hold
@@ -267,6 +309,9 @@ Bus-cycle decoder:
   are written in two consecutive cycles as a read is due (the specification says so).
 - Address and data are glitch-filtered like the strobes as their matched delay line; a record's violation flags
   are lost if the filter drops that record (counters and events keep them).
+- A TIMESTAMP write that commits during a bus cycle which ends after START gives the first kept record the old
+  time base and EPOCH and later records the new one, so the specification's rule that records of different EPOCH
+  lie in different 2^32-cycle windows does not hold across such a load.
 - The bench's Z80 model honours RESET and BUSRQ only between instructions, runs IM 1 only, keeps the address
   during bus release, and never places a glitch next to a real edge; metastability is not modelled; the records
   FIFO's full data order is not proven (counts and pointers are).
