@@ -95,10 +95,12 @@ FILTER_LEN = 3). Data pins and the bus clock have the same latency, so their rel
 one sample while the pins' delays to their first synchronizer flops differ by less than a sample: the block's
 constraints bound each of them to 500 ps (a fifth of a sample), and ``make pnr_report`` prints their spread.
 
-A glitch of up to FILTER_LEN-1 samples next to a transition moves the filtered transition up to FILTER_LEN-1
-samples earlier or 2 x (FILTER_LEN-1) later; glitches at least FILTER_LEN samples apart do not add up. The
-zero-false-divergence figure assumes such glitches and a strobe with at least 3 x (FILTER_LEN-1) samples between
-it and each data change.
+A glitch of up to FILTER_LEN-1 samples next to a transition of a level that lasts at least 3 x FILTER_LEN - 2
+samples moves the filtered transition up to FILTER_LEN-1 samples earlier or 2 x (FILTER_LEN-1) later; in a shorter
+level it can remove the level. Glitches at least FILTER_LEN samples apart do not add up. The zero-false-divergence
+figure assumes such glitches, bus-clock phases and data levels of at least 3 x FILTER_LEN - 2 samples (7 at
+FILTER_LEN 3; a 25 MHz bus clock gives 8), and a strobe with at least 3 x (FILTER_LEN-1) samples between it and
+each data change.
 
 Edge qualifier
 --------------

@@ -226,11 +226,8 @@ Monitor:
 - TRIG_INDEX and the pair counts saturate at 2^32-1 while the pair index in the records and DIV_INDEX wraps, so
   after 2^32 pairs (about 3 minutes at a 25 MHz bus clock) a MISMATCH trigger's TRIG_INDEX no longer equals its
   pair index; the specification does not say which of the two is meant.
-- The glitch filter's shift bound (specification, "Glitch filter") holds only while a level lasts at least
-  3 x FILTER_LEN - 2 samples; a shorter bus-clock phase (FILTER_LEN 3 with phases under 7 samples, which
-  MIN_PERIOD 8 allows, or FILTER_LEN 4 and more at 25 MHz) can lose a cycle to a glitch, which the specification
-  does not state. The top-level bench does not place glitches next to transitions with a strobe at the
-  3 x (FILTER_LEN-1) limit, so that sentence is not tested at its bound.
+- The top-level bench does not place glitches next to transitions with a strobe at the 3 x (FILTER_LEN-1) limit
+  (specification, "Glitch filter"), so that sentence is not tested at its bound.
 - A CLEAR_COUNTERS in the exact cycle a record leaves the comparator, or a violation is taken, is tested in the
   unit benches (and proven for the violation count), not at top level: the master's random gaps do not time a
   write to that cycle. The monitor control bench drives the run pair count with arbitrary values, not as the
