@@ -9,20 +9,14 @@ module tb_gate_reset_match;
   localparam integer SETTLE = 200;  // outputs are read this long after the rising edge
   localparam integer NUM_CTRL = 9;
   localparam integer WATCHDOG_CYCLES = 1000;
+  localparam integer AXIL_ADDR_W = 8;  // the block's AXI4-Lite address width
   localparam CTRL_ORDER = "awready wready bvalid arready rvalid tvalid tlast irq trigger";
 
   reg         clk;
   reg         rst_n;
   reg  [31:0] a_pins;
   reg  [31:0] b_pins;
-  wire        axil_awready;
-  wire        axil_wready;
-  wire        axil_bvalid;
-  wire [ 1:0] axil_bresp;
-  wire        axil_arready;
-  wire        axil_rvalid;
-  wire [31:0] axil_rdata;
-  wire [ 1:0] axil_rresp;
+  `include "tb/gate/gate_axil_wires.vh"
   wire        axis_tvalid;
   wire [31:0] axis_tdata;
   wire        axis_tlast;
@@ -33,29 +27,11 @@ module tb_gate_reset_match;
   kestrel_match dut (
       .i_clk         (clk),
       .i_rst_n       (rst_n),
+      `include "tb/gate/gate_axil_idle_ports.vh"
       .i_a_bus_clk   (1'b0),
       .i_a_pins      (a_pins),
       .i_b_bus_clk   (1'b0),
       .i_b_pins      (b_pins),
-      .i_axil_awvalid(1'b0),
-      .i_axil_awaddr (8'h00),
-      .i_axil_awprot (3'b000),
-      .o_axil_awready(axil_awready),
-      .i_axil_wvalid (1'b0),
-      .i_axil_wdata  (32'h0000_0000),
-      .i_axil_wstrb  (4'h0),
-      .o_axil_wready (axil_wready),
-      .o_axil_bvalid (axil_bvalid),
-      .o_axil_bresp  (axil_bresp),
-      .i_axil_bready (1'b1),
-      .i_axil_arvalid(1'b0),
-      .i_axil_araddr (8'h00),
-      .i_axil_arprot (3'b000),
-      .o_axil_arready(axil_arready),
-      .o_axil_rvalid (axil_rvalid),
-      .o_axil_rdata  (axil_rdata),
-      .o_axil_rresp  (axil_rresp),
-      .i_axil_rready (1'b1),
       .o_axis_tvalid (axis_tvalid),
       .i_axis_tready (1'b1),
       .o_axis_tdata  (axis_tdata),

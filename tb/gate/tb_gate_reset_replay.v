@@ -13,6 +13,7 @@ module tb_gate_reset_replay;
   localparam integer WIDTH = 32;  // the netlist is kestrel_replay at its default parameters
   localparam integer NUM_CTRL = 15 + 2 * WIDTH;
   localparam integer WATCHDOG_CYCLES = 1000;
+  localparam integer AXIL_ADDR_W = 9;  // the block's AXI4-Lite address width
   localparam CTRL_ORDER = {
     "awready wready bvalid bresp[1:0] arready rvalid rresp[1:0] load_tready rec_tvalid rec_tlast irq ",
     "running fail dut_oe[31:0] dut_drive[31:0]"
@@ -26,14 +27,7 @@ module tb_gate_reset_replay;
   wire             rec_tvalid;
   wire [     31:0] rec_tdata;
   wire             rec_tlast;
-  wire             axil_awready;
-  wire             axil_wready;
-  wire             axil_bvalid;
-  wire [      1:0] axil_bresp;
-  wire             axil_arready;
-  wire             axil_rvalid;
-  wire [     31:0] axil_rdata;
-  wire [      1:0] axil_rresp;
+  `include "tb/gate/gate_axil_wires.vh"
   wire             irq;
   wire             running;
   wire             fail;
@@ -43,6 +37,7 @@ module tb_gate_reset_replay;
   kestrel_replay dut (
       .i_clk         (clk),
       .i_rst_n       (rst_n),
+      `include "tb/gate/gate_axil_idle_ports.vh"
       .o_dut_drive   (dut_drive),
       .o_dut_oe      (dut_oe),
       .i_dut_pins    ({WIDTH{1'b0}}),
@@ -55,25 +50,6 @@ module tb_gate_reset_replay;
       .i_rec_tready  (1'b1),
       .o_rec_tdata   (rec_tdata),
       .o_rec_tlast   (rec_tlast),
-      .i_axil_awvalid(1'b0),
-      .i_axil_awaddr (9'h000),
-      .i_axil_awprot (3'b000),
-      .o_axil_awready(axil_awready),
-      .i_axil_wvalid (1'b0),
-      .i_axil_wdata  (32'h0000_0000),
-      .i_axil_wstrb  (4'h0),
-      .o_axil_wready (axil_wready),
-      .o_axil_bvalid (axil_bvalid),
-      .o_axil_bresp  (axil_bresp),
-      .i_axil_bready (1'b1),
-      .i_axil_arvalid(1'b0),
-      .i_axil_araddr (9'h000),
-      .i_axil_arprot (3'b000),
-      .o_axil_arready(axil_arready),
-      .o_axil_rvalid (axil_rvalid),
-      .o_axil_rdata  (axil_rdata),
-      .o_axil_rresp  (axil_rresp),
-      .i_axil_rready (1'b1),
       .o_irq         (irq),
       .o_running     (running),
       .o_fail        (fail)

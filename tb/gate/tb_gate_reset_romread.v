@@ -14,6 +14,7 @@ module tb_gate_reset_romread;
   localparam integer DATA_W = 8;
   localparam integer NUM_CTRL = 19 + ADDR_W;
   localparam integer WATCHDOG_CYCLES = 1000;
+  localparam integer AXIL_ADDR_W = 8;  // the block's AXI4-Lite address width
   localparam CTRL_ORDER = {
     "awready wready bvalid bresp[1:0] arready rvalid rresp[1:0] tvalid tkeep[3:0] tlast irq socket_power ",
     "rom_ce_n rom_oe_n rom_addr[15:0]"
@@ -25,14 +26,7 @@ module tb_gate_reset_romread;
   wire              rom_ce_n;
   wire              rom_oe_n;
   wire              socket_power;
-  wire              axil_awready;
-  wire              axil_wready;
-  wire              axil_bvalid;
-  wire [       1:0] axil_bresp;
-  wire              axil_arready;
-  wire              axil_rvalid;
-  wire [      31:0] axil_rdata;
-  wire [       1:0] axil_rresp;
+  `include "tb/gate/gate_axil_wires.vh"
   wire              axis_tvalid;
   wire [      31:0] axis_tdata;
   wire [       3:0] axis_tkeep;
@@ -44,30 +38,12 @@ module tb_gate_reset_romread;
   kestrel_romread dut (
       .i_clk         (clk),
       .i_rst_n       (rst_n),
+      `include "tb/gate/gate_axil_idle_ports.vh"
       .o_rom_addr    (rom_addr),
       .o_rom_ce_n    (rom_ce_n),
       .o_rom_oe_n    (rom_oe_n),
       .o_socket_power(socket_power),
       .i_rom_data    ({DATA_W{1'b1}}),
-      .i_axil_awvalid(1'b0),
-      .i_axil_awaddr (8'h00),
-      .i_axil_awprot (3'b000),
-      .o_axil_awready(axil_awready),
-      .i_axil_wvalid (1'b0),
-      .i_axil_wdata  (32'h0000_0000),
-      .i_axil_wstrb  (4'h0),
-      .o_axil_wready (axil_wready),
-      .o_axil_bvalid (axil_bvalid),
-      .o_axil_bresp  (axil_bresp),
-      .i_axil_bready (1'b1),
-      .i_axil_arvalid(1'b0),
-      .i_axil_araddr (8'h00),
-      .i_axil_arprot (3'b000),
-      .o_axil_arready(axil_arready),
-      .o_axil_rvalid (axil_rvalid),
-      .o_axil_rdata  (axil_rdata),
-      .o_axil_rresp  (axil_rresp),
-      .i_axil_rready (1'b1),
       .o_axis_tvalid (axis_tvalid),
       .i_axis_tready (1'b1),
       .o_axis_tdata  (axis_tdata),

@@ -10,18 +10,12 @@ module tb_gate_reset_sig;
   localparam integer NUM_CTRL = 7;
   localparam integer CHANNELS = 16;  // the netlist is kestrel_sig at its default parameters
   localparam integer WATCHDOG_CYCLES = 1000;
+  localparam integer AXIL_ADDR_W = 9;  // the block's AXI4-Lite address width
   localparam CTRL_ORDER = "awready wready bvalid arready rvalid irq gate";
 
   reg         clk;
   reg         rst_n;
-  wire        axil_awready;
-  wire        axil_wready;
-  wire        axil_bvalid;
-  wire [ 1:0] axil_bresp;
-  wire        axil_arready;
-  wire        axil_rvalid;
-  wire [31:0] axil_rdata;
-  wire [ 1:0] axil_rresp;
+  `include "tb/gate/gate_axil_wires.vh"
   wire        irq;
   wire        gate;
 
@@ -29,30 +23,12 @@ module tb_gate_reset_sig;
   kestrel_sig dut (
       .i_clk         (clk),
       .i_rst_n       (rst_n),
+      `include "tb/gate/gate_axil_idle_ports.vh"
       .i_sa_clk      (1'b0),
       .i_sa_start    (1'b0),
       .i_sa_stop     (1'b0),
       .i_sa_qual     (1'b0),
       .i_sa_data     ({CHANNELS{1'b0}}),
-      .i_axil_awvalid(1'b0),
-      .i_axil_awaddr (9'h000),
-      .i_axil_awprot (3'b000),
-      .o_axil_awready(axil_awready),
-      .i_axil_wvalid (1'b0),
-      .i_axil_wdata  (32'h0000_0000),
-      .i_axil_wstrb  (4'h0),
-      .o_axil_wready (axil_wready),
-      .o_axil_bvalid (axil_bvalid),
-      .o_axil_bresp  (axil_bresp),
-      .i_axil_bready (1'b1),
-      .i_axil_arvalid(1'b0),
-      .i_axil_araddr (9'h000),
-      .i_axil_arprot (3'b000),
-      .o_axil_arready(axil_arready),
-      .o_axil_rvalid (axil_rvalid),
-      .o_axil_rdata  (axil_rdata),
-      .o_axil_rresp  (axil_rresp),
-      .i_axil_rready (1'b1),
       .o_irq         (irq),
       .o_gate        (gate)
   );

@@ -213,9 +213,8 @@ Shared:
   (for `make test` and for `make coverage`) and the two mutant runs; measured on a machine that two layouts
   shared, not on an idle one.
 - Repeated text: the six register files and the tops repeat the AXI4-Lite port list and the connections of the
-  slave-port instance (ports, not logic), and so do the six gate-level reset benches in their block instances;
-  each gate-level file list repeats its bench's list without the RTL; the new blocks' unit benches repeat their
-  clock and reset boilerplate.
+  slave-port instance (ports, not logic); each gate-level file list repeats its bench's list without the RTL;
+  the new blocks' unit benches repeat their clock and reset boilerplate.
 - Saturation of the 32-bit counters of every block is not reached in simulation (2^32 events); only increments,
   clears and, where narrow, saturation are checked.
 
