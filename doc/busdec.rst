@@ -117,9 +117,13 @@ bus released            BUSAK low; address, data and the three-state strobes flo
 ======================= ============================================================================
 
 The Z80's fastest grade runs CLK at 20 MHz (50 ns): 20 core cycles per T-state, and the shortest strobe phase
-(the MREQ high time between a fetch and its refresh, half a T-state) is about 10 samples, well above the
-filter's largest FILTER_LEN of 8. Read data has no guaranteed hold time after RD rises, so the data is taken a
-programmable DATA_OFFSET samples before the filtered trailing edge.
+(the MREQ high time between a fetch and its refresh, half a T-state) is about 10 samples, above the filter's
+largest FILTER_LEN of 8; edges that follow different CLK edges are at least that far apart. A glitch next to an
+edge moves the filtered edge by up to FILTER_LEN-1 samples earlier or 2 x (FILTER_LEN-1) later (monitor
+specification, "Glitch filter"), so the glitch rule of `Bad input`_ holds where those edges and every level are
+at least 3 x FILTER_LEN - 2 samples apart: at 20 MHz up to FILTER_LEN 4, at FILTER_LEN 8 up to 9 MHz. Read
+data has no guaranteed hold time after RD rises, so the data is taken a programmable DATA_OFFSET samples before
+the filtered trailing edge.
 
 Timing diagrams
 ---------------
@@ -172,8 +176,8 @@ FETCH               2 + W             W              T_STATES + 2 (T1, T4 outsid
 REFRESH             1                 0              T_STATES + 1
 MEM_RD, MEM_WR      2 + W             W              T_STATES + 1 (T1)
 IO_RD, IO_WR        2 + W             W              T_STATES + 2 (T1, T2)
-INTA                edges while IORQ is low; the manual's figure places IORQ inside the automatic
-                    wait states
+INTA                edges while IORQ  W              the manual's figure places IORQ inside the
+                    is low                           automatic wait states
 =================== ================= ============== ======================================
 
 The decoder does not add these constants: T_STATES and WAITS are what it counted on the pins.
@@ -246,8 +250,8 @@ Cycle type, decided in cycle *e* from the state and the seen flags (the first ro
 ====== ============ ========= =========================================================
 code   type         state     seen flags
 ====== ============ ========= =========================================================
-6      REFRESH      MEM       RFSH
 0      FETCH        MEM       M1
+6      REFRESH      MEM       RFSH
 1      MEM_RD       MEM       RD
 2      MEM_WR       MEM       WR
 5      INTA         IO        M1
@@ -255,6 +259,11 @@ code   type         state     seen flags
 4      IO_WR        IO        WR
 7      OTHER        MEM, IO   none of the above (a request without RD, WR, M1 or RFSH)
 ====== ============ ========= =========================================================
+
+M1 comes before RFSH because a fetch's MREQ rises and RFSH falls after the same rising edge of T3, in either
+order, so a fetch can see RFSH in its last cycles, while M1 is high through the whole refresh. No other type
+depends on the order of edges that follow one CLK edge: an INTA has M1 low from T1, before its IORQ falls, and
+RFSH is not used in an I/O cycle.
 
 PREFIX is 1 for a FETCH whose data is 0xCB, 0xDD, 0xED or 0xFD.
 
@@ -432,7 +441,8 @@ port                       dir   width         meaning
 ``i_post_count``           in    16            POST_COUNT
 ``i_type_keep``            in    8             FILTER_CFG.TYPE_KEEP
 ``i_keep_state``           in    1             FILTER_CFG.KEEP_STATE
-``i_win_low``, ``i_win_high`` in 4 x 16        WIN_LOW, WIN_HIGH
+``i_win_low``,              in    4 x 16,       WIN_LOW, WIN_HIGH
+``i_win_high``                   4 x 16
 ``i_win_enable``,          in    4, 4,         WIN_CFG fields
 ``i_win_exclude``,               4 x 8
 ``i_win_types``
@@ -600,7 +610,9 @@ START while tracing; START with STOP       SLVERR; no effect (the whole CMD writ
 window enabled with LOW above HIGH         SLVERR; no effect (at the WIN_CFG, WIN_LOW or WIN_HIGH write)
 TRACE_CFG MODE 3; TIMEOUT 0                SLVERR; no effect
 glitch of up to FILTER_LEN-1 samples       removed by the filter on every pin: no false or missed cycle, no
-on any pin                                 false violation, address and data unchanged
+on any pin                                 false violation, address and data unchanged (edges of different CLK
+                                           edges and levels at least 3 x FILTER_LEN - 2 samples apart,
+                                           `Z80 bus timing`_)
 RD and WR asserted together                RD_WR violation; the cycle is decoded (type by the table's priority)
 MREQ and IORQ together outside INTA        REQ_BOTH violation; one cycle, its state from the strobe that began it
 strobe with no CLK edge                    NO_CLK violation; the record is made
