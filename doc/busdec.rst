@@ -557,8 +557,9 @@ offset name             access reset         fields
 
 Every other offset below 0x100 (among them 0x4C, 0x5C + 16 *i*, 0xC4 and above), and every offset at or above
 0x100, is unmapped. Bits outside a register's fields read 0 and are ignored on write. WSTRB is honoured byte by
-byte: CFG and IRQ_ENABLE merge the written bytes into the current value (TIMESTAMP loads the merged value);
-EVENTS and VIOL_CAUSES clear only in written bytes; CMD bits act only when byte 0 is written.
+byte: CFG and IRQ_ENABLE merge the written bytes into the current value (TIMESTAMP loads the written bytes merged
+into the counter's value of the cycle in which the write is presented); EVENTS and VIOL_CAUSES clear only in
+written bytes; CMD bits act only when byte 0 is written.
 
 Timing (``doc/axil_slave.rst``, Timing): a write whose later AW/W handshake is at edge *n* is presented in cycle
 *n* and commits at edge *n+1* (fields change, BVALID rises); a read whose AR handshake is at edge *n* returns the
@@ -573,8 +574,8 @@ Commands and write checks
 -------------------------
 
 * START is refused (SLVERR, no effect; the whole CMD write) when BUSY or when STOP is written with it.
-* STOP is always accepted; while IDLE it has no effect. CLEAR_COUNTERS is always accepted (also with START or
-  STOP).
+* STOP is always accepted; while IDLE it has no effect. CLEAR_COUNTERS is always accepted (also with STOP,
+  and with a START that is accepted; a CMD write whose START is refused has no effect at all).
 * A TRACE_CFG write with MODE 3, or a TIMEOUT write of 0, is refused.
 * A write that would leave a window enabled with WIN_LOW above WIN_HIGH is refused: a WIN_CFG write with
   ENABLE = 1 while WIN_LOW(i) > WIN_HIGH(i), and, for an enabled window, a WIN_LOW write above WIN_HIGH(i) or a

@@ -541,7 +541,7 @@ beat  bits    content
 ===== ======= ======================================================================================
 0     31:0    ACTUAL: the last sample of the window, zero-extended from WIDTH
 1     31:0    FAIL: failing CARE pins, zero-extended
-2     31:0    STAMP: period number since RUN
+2     31:0    STAMP: period number since RUN, wrapping at 2^32
 3     7:0     vector address
 3     11:8    instruction index
 3     12      FAIL: FAIL beat not 0
@@ -617,7 +617,7 @@ offset name                 access reset        fields
                                                 31:16 repeat
 0x64   FIRST_FAIL_ACTUAL    RO     0            last sample of the first failing vector
 0x68   FIRST_FAIL_BITS      RO     0            its failing CARE pins
-0x6C   FIRST_FAIL_STAMP     RO     0            its period number
+0x6C   FIRST_FAIL_STAMP     RO     0            its period number (wrapping at 2^32)
 0x70   FIRST_FAIL_PASS      RO     0            15:0 its pass number
 0x100  INSTR[k] word 0      CFG    0            1:0 OP, 15:8 FIRST, 23:16 LAST; at 0x100 + 8k, k < SEQ_LEN
 0x104  INSTR[k] word 1      CFG    0            15:0 COUNT; at 0x104 + 8k, k < SEQ_LEN

@@ -466,8 +466,8 @@ qualified edge inside the window is taken when MIN_CLOCK <= 2 x FILTER_LEN.
 Registers
 =========
 
-32-bit registers on AXI4-Lite; byte offsets below; the two low address bits are ignored; offsets from 0x200 on are
-unmapped. Access: RO read-only, WO write-only (reads 0), RW always writable, W1C write 1 to clear, CFG read/write
+32-bit registers on AXI4-Lite; byte offsets below; the two low address bits are ignored; offsets not in the table,
+and every offset from 0x200 on, are unmapped. Access: RO read-only, WO write-only (reads 0), RW always writable, W1C write 1 to clear, CFG read/write
 and refused while running (WAIT_START or OPEN).
 
 ====== ================= ====== ============== =========================================================

@@ -99,8 +99,8 @@ A glitch of up to FILTER_LEN-1 samples next to a transition of a level that last
 samples moves the filtered transition up to FILTER_LEN-1 samples earlier or 2 x (FILTER_LEN-1) later; in a shorter
 level it can remove the level. Glitches at least FILTER_LEN samples apart do not add up. The zero-false-divergence
 figure assumes such glitches, bus-clock phases and data levels of at least 3 x FILTER_LEN - 2 samples (7 at
-FILTER_LEN 3; a 25 MHz bus clock gives 8), and a strobe with at least 3 x (FILTER_LEN-1) samples between it and
-each data change.
+FILTER_LEN 3; a 25 MHz bus clock gives 8), and at least 3 x (FILTER_LEN-1) samples strictly between the strobe's
+sample and the first sample of each data change.
 
 Edge qualifier
 --------------
@@ -370,7 +370,7 @@ bit cause        fires in the cycle
 The trigger is taken in the first cycle, while ARMED and not disarmed in that cycle, in which any enabled cause
 fires. TRIG_CAUSE latches all enabled causes that fired in that cycle; TRIG_INDEX latches the number of pair
 records the comparator had produced since the arm and before that cycle (CLEAR_COUNTERS does not renumber them;
-for a MISMATCH trigger, the diverging pair's index).
+for a MISMATCH trigger, the diverging pair's index). TRIG_INDEX saturates at 2^32-1, where the pair index wraps.
 ``o_trigger`` and the TRIGGERED event are high from the next cycle.
 
 Events (EVENTS, write 1 to clear; IRQ_ENABLE has the same layout; ``o_irq`` = OR of EVENTS & IRQ_ENABLE). Each is

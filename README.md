@@ -222,9 +222,6 @@ Monitor:
 - The hold closure of the routed run rests on a 10 ps hold margin and an 80 ps uncertainty on the SRAM macro's
   clock pin in the post-global-route repair only (`syn/ram_hold_margin.tcl`); its worst fast-corner hold slack
   is +1.0 ps (internal paths).
-- TRIG_INDEX and the pair counts saturate at 2^32-1 while the pair index in the records and DIV_INDEX wraps, so
-  after 2^32 pairs (about 3 minutes at a 25 MHz bus clock) a MISMATCH trigger's TRIG_INDEX no longer equals its
-  pair index; the specification does not say which of the two is meant.
 - The top-level bench does not place glitches next to transitions with a strobe at the 3 x (FILTER_LEN-1) limit
   (specification, "Glitch filter"), so that sentence is not tested at its bound.
 - A CLEAR_COUNTERS in the exact cycle a record leaves the comparator, or a violation is taken, is tested in the
@@ -290,9 +287,8 @@ Vector replay sequencer:
   no concurrent SVA counterpart in the RTL; `a_slot_order` uses the unit's own successor function.
 - Unit benches run at WIDTH 32 only; the vector memory, records and register file have no unit bench; loading
   takes five cycles per vector; the chip model's delays are the bench's own figures, not a data sheet's.
-- The specification does not say that the records' period stamp wraps at 2^32 (about 43 s at PERIOD 4 with
-  SEQ_REPEAT 0), and it gives the cycle in which the current-vector stamp is cleared in two ways (the RTL clears
-  it at the start pulse, three cycles after RUN).
+- The specification gives the cycle in which the current-vector stamp is cleared in two ways (the RTL clears it at
+  the start pulse, three cycles after RUN).
 
 Bus-cycle decoder:
 - The Z80 figures (which clock edge starts and ends each strobe, where WAIT is sampled, automatic wait states)
