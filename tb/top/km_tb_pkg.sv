@@ -146,6 +146,8 @@ package km_tb_pkg;
     int unsigned glitch_left[NUM_PINS];
     int unsigned glitch_block[NUM_PINS];
     longint unsigned glitch_count;
+    bit [NUM_PINS-1:0] glitched;  // pins that had at least one glitch
+    int unsigned glitch_len_max;  // longest glitch injected, in samples
     // divergence: word index -> bits inverted in this side's data
     bit [31:0] diverge_at[longint];
     // time
@@ -186,10 +188,26 @@ package km_tb_pkg;
       stop_req          = 0;
       stopped           = 0;
       glitch_count      = 0;
+      glitched          = '0;
+      glitch_len_max    = 0;
       for (int pin = 0; pin < NUM_PINS; pin++) begin
         glitch_left[pin]  = 0;
         glitch_block[pin] = 0;
       end
+    endfunction
+
+    function void note_glitch(int unsigned pin, int unsigned len);
+      glitched[pin] = 1'b1;
+      if (len > glitch_len_max) glitch_len_max = len;
+    endfunction
+
+    // pins the DUT compares (WIDTH data pins and the clock), and how many of them had a glitch
+    function int unsigned pins_total();
+      return $countones(seq.word_mask) + 1;
+    endfunction
+
+    function int unsigned pins_glitched();
+      return $countones(glitched & {1'b1, seq.word_mask});
     endfunction
 
     // a new period keeps the cycle count: the next cycle starts right away with the new length
@@ -369,6 +387,7 @@ package km_tb_pkg;
           glitch_left[req.pin]  = req.len;
           glitch_block[req.pin] = req.len + GLITCH_GAP;
           glitch_count++;
+          note_glitch(req.pin, req.len);
         end
       end
       // random glitches
@@ -387,6 +406,7 @@ package km_tb_pkg;
             glitch_left[pin]  = len;
             glitch_block[pin] = len + GLITCH_GAP;
             glitch_count++;
+            note_glitch(pin, len);
           end
         end
       end

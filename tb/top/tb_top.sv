@@ -2264,6 +2264,12 @@ module tb_top #(
         "checks: %0d (cycles %0d, records streamed %0d, packets %0d, divergences %0d measured %0d unmeasured %0d)",
         km_log::checks, cyc, sink.records_total, sink.packets_done, div_total, div_measured, div_unmeasured);
     $display("TARGET false_divergences=%0d (required 0)", false_div);
+    // which pins the run glitched, for the false-divergence figure (a run may inject none)
+    $display(
+        "TARGET glitched_pins A %0d/%0d B %0d/%0d, longest glitch %0d samples (FILTER_LEN %0d)",
+        board_a.pins_glitched(), board_a.pins_total(), board_b.pins_glitched(), board_b.pins_total(),
+        (board_a.glitch_len_max > board_b.glitch_len_max) ? board_a.glitch_len_max : board_b.glitch_len_max,
+        FILTER_LEN);
     if (div_measured > 0) $display("TARGET divergence_latency_max=%0d (required <= 8)", latency_max);
     else $display("TARGET divergence_latency_max=none (required <= 8)");
     if (sink.pretrig_ok) $display("TARGET pretrigger_intact=yes");

@@ -115,8 +115,10 @@ mutants) are from the `.ci/run` named above; the layout figures name their `make
 | layout | `make pnr`, `make pnr_report` | run to the end from a clean clone of this RTL (the RTL has changed since only in assertions; 51 min on 4 cores), extracted parasitics: setup WNS +407.4 ps (WC), +465.2 ps (BC); hold WNS +63.3 ps (WC), +1.0 ps (BC); no violating endpoint. Port paths: hold from the synchronous inputs +236.9 ps (WC), +51.0 ps (BC), to the outputs +283.4, +100.3 ps. Asynchronous inputs: bound met (worst slack +425.7 ps), delay to the first flop 51.8 to 62.6 ps (WC); spread side A 10.6 ps, side B 6.7 ps (WC), 3.2 and 1.1 ps (BC). DRC 0; unrouted 0; 23,222 cells without fill, 4,150 of them hold buffers |
 | gate level | `make gatesim` | on the routed netlist of that run (`6_final.v`): `gatesim_top` (`diverge`, seed 1) passed with the RTL's figures (latency 6 cycles, pre-trigger records intact, 1.00 beats per cycle, 0 false divergences); `gatesim_reset` (Icarus, platform cell models, from all-X): every control output known after reset, 298 checks, 0 errors |
 
-Monitor targets (`make test`, the two top-level benches; a miss fails the test): 0 false divergences with
-glitches of up to FILTER_LEN-1 samples on every pin (all 73 runs); divergence flagged 6 core cycles after the
+Monitor targets (`make test`, the two top-level benches; a miss fails the test): 0 false divergences in each of
+the 73 runs; glitches of up to FILTER_LEN-1 samples were injected on every pin of both sides in 34 of them
+(`match`, `diverge`, `random`, `skew_max`, `rand_init`, `clear_trig`; TARGET `glitched_pins`), on every pin but
+one of side B in the 4 `glitch` runs, and on no pin in the other 35; divergence flagged 6 core cycles after the
 later sample of its pair (required at most 8; 41 runs); all pre-trigger records intact (73 runs, including
 overflow under TREADY held low); stream 1.00 beats per cycle while TREADY is high.
 
