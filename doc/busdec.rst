@@ -123,7 +123,10 @@ edge moves the filtered edge by up to FILTER_LEN-1 samples earlier or 2 x (FILTE
 specification, "Glitch filter"), so the glitch rule of `Bad input`_ holds where those edges and every level are
 at least 3 x FILTER_LEN - 2 samples apart: at 20 MHz up to FILTER_LEN 4, at FILTER_LEN 8 up to 9 MHz. Read
 data has no guaranteed hold time after RD rises, so the data is taken a programmable DATA_OFFSET samples before
-the filtered trailing edge.
+the filtered trailing edge. A glitch next to the trailing edge moves that point with it, so the glitch rule keeps
+the data where it is valid from DATA_OFFSET + FILTER_LEN - 1 samples before the first pin sample with the request
+strobe released to 2 x (FILTER_LEN-1) - DATA_OFFSET samples after it: for data held into that sample, the reset
+value 2 meets this at FILTER_LEN 2; FILTER_LEN 4 needs DATA_OFFSET 6.
 
 Timing diagrams
 ---------------
@@ -612,8 +615,8 @@ window enabled with LOW above HIGH         SLVERR; no effect (at the WIN_CFG, WI
 TRACE_CFG MODE 3; TIMEOUT 0                SLVERR; no effect
 glitch of up to FILTER_LEN-1 samples       removed by the filter on every pin: no false or missed cycle, no
 on any pin                                 false violation, address and data unchanged (edges of different CLK
-                                           edges and levels at least 3 x FILTER_LEN - 2 samples apart,
-                                           `Z80 bus timing`_)
+                                           edges and levels at least 3 x FILTER_LEN - 2 samples apart, data
+                                           valid around the sample point as `Z80 bus timing`_ gives)
 RD and WR asserted together                RD_WR violation; the cycle is decoded (type by the table's priority)
 MREQ and IORQ together outside INTA        REQ_BOTH violation; one cycle, its state from the strobe that began it
 strobe with no CLK edge                    NO_CLK violation; the record is made

@@ -104,8 +104,8 @@ module busdec_cycle_props
   always_comb begin
     ref_type = TYPE_OTHER;
     if (ref_state_r == CYC_MEM) begin
-      if (ref_rfsh_r) ref_type = TYPE_REFRESH;
-      else if (ref_m1_r) ref_type = TYPE_FETCH;
+      if (ref_m1_r) ref_type = TYPE_FETCH;
+      else if (ref_rfsh_r) ref_type = TYPE_REFRESH;
       else if (ref_rd_r) ref_type = TYPE_MEM_RD;
       else if (ref_wr_r) ref_type = TYPE_MEM_WR;
     end else begin
@@ -216,10 +216,12 @@ module busdec_cycle_props
   end
 `endif
 
-  // Covers: every cycle type ends, a wait state, a count saturating, back-to-back cycles.
+  // Covers: every cycle type ends (a fetch also with RFSH seen), a wait state, a count saturating,
+  // back-to-back cycles.
   always_comb begin
     if (!init_r) begin
       c_fetch : cover (ref_trail && (ref_type == TYPE_FETCH) && (ref_tstates_r == COUNT8_W'(2)));
+      c_fetch_rfsh_seen : cover (ref_trail && (ref_type == TYPE_FETCH) && ref_rfsh_r);
       c_refresh : cover (ref_trail && (ref_type == TYPE_REFRESH));
       c_mem_wr : cover (ref_trail && (ref_type == TYPE_MEM_WR));
       c_io_rd : cover (ref_trail && (ref_type == TYPE_IO_RD));

@@ -155,14 +155,16 @@ module busdec_cycle
     endcase
   end
 
-  // Cycle type from the strobe that began the cycle and the strobes seen while it lasted.
+  // Cycle type from the strobe that began the cycle and the strobes seen while it lasted. M1 is tested before
+  // RFSH: RFSH falls and a fetch's MREQ rises after the same CLK edge (T3), in either order, while M1 is high
+  // through the whole refresh.
   cycle_type_e cycle_type;
   always_comb begin
     if (state_r == CYC_MEM) begin
-      if (rfsh_seen_r) begin
-        cycle_type = TYPE_REFRESH;
-      end else if (m1_seen_r) begin
+      if (m1_seen_r) begin
         cycle_type = TYPE_FETCH;
+      end else if (rfsh_seen_r) begin
+        cycle_type = TYPE_REFRESH;
       end else if (rd_seen_r) begin
         cycle_type = TYPE_MEM_RD;
       end else if (wr_seen_r) begin

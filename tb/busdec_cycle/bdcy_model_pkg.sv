@@ -94,10 +94,11 @@ package bdcy_model_pkg;
       return s;
     endfunction
 
+    // Cycle type table, first row that applies: in a MEM cycle M1 before RFSH
     function cycle_type_e cycle_type();
       if (state == CYC_MEM) begin
-        if (seen_rfsh) return TYPE_REFRESH;
         if (seen_m1) return TYPE_FETCH;
+        if (seen_rfsh) return TYPE_REFRESH;
         if (seen_rd) return TYPE_MEM_RD;
         if (seen_wr) return TYPE_MEM_WR;
       end else begin

@@ -1,6 +1,6 @@
 // busdec_cycle unit bench: filtered-pin stimulus (Z80-shaped M-cycles at the filtered level, or random pins
 // holding each level at least FILTER_LEN cycles), timestamp loads, counter clears and reset in operation;
-// every output compared each cycle with bdcy_model.
+// every output compared each cycle with bdcy_model; RFSH next to a fetch's end also against the stimulus.
 module tb_busdec_cycle;
   import busdec_pkg::*;
   import km_bench_pkg::*;
@@ -8,6 +8,13 @@ module tb_busdec_cycle;
 
   localparam int unsigned MAX_CYCLES = 2000000;
   localparam int unsigned MIN_HOLD = FILTER_LEN_MIN;  // the front end holds every filtered level this long
+  // rfsh_order cases: a fetch or an acknowledge, RFSH early or late; the other cycles of that stimulus
+  localparam int unsigned ORDER_FETCH_EARLY = 0;
+  localparam int unsigned ORDER_FETCH_LATE = 1;
+  localparam int unsigned ORDER_INTA_EARLY = 2;
+  localparam int unsigned ORDER_INTA_LATE = 3;
+  localparam int unsigned ORDER_OTHER = 4;
+  localparam int unsigned ORDER_CASES = 5;
 
   bit                                        clk;
   logic                                      rst_n;
@@ -68,11 +75,11 @@ module tb_busdec_cycle;
   longint unsigned              checks;
   longint unsigned              cycle;
   longint unsigned              run_cycles;
-  pins_t                        wave_q                                                         [         $];
-  bit              [DATA_W-1:0] data_q                                                         [         $];
+  pins_t                        wave_q                                                         [          $];
+  bit              [DATA_W-1:0] data_q                                                         [          $];
   // coverage of what the stimulus reached; a directed test fails when its goal was not reached
-  longint unsigned              type_seen                                                      [ NUM_TYPES];
-  longint unsigned              cause_seen                                                     [NUM_CAUSES];
+  longint unsigned              type_seen                                                      [  NUM_TYPES];
+  longint unsigned              cause_seen                                                     [ NUM_CAUSES];
   longint unsigned              state_recs;
   longint unsigned              delayed_state_recs;
   longint unsigned              wait_recs;
@@ -89,6 +96,11 @@ module tb_busdec_cycle;
   int unsigned                  half_len;  // cycles per CLK half period of the shaped stimulus
   pins_t                        idle_pins;
   bit              [DATA_W-1:0] cur_data;
+  // rfsh_order: the bus record types the stimulus makes, in order, each with its case (ORDER_* below)
+  cycle_type_e                  expect_type_q                                                  [          $];
+  int unsigned                  expect_case_q                                                  [          $];
+  longint unsigned              order_matched                                                  [ORDER_CASES];
+  longint unsigned              order_wrong;
 
   // ---------------------------------------------------------------------------------------------
   // Z80-shaped M-cycles at the filtered level, from the bus timing table of the specification
@@ -201,6 +213,79 @@ module tb_busdec_cycle;
     endcase
   endfunction
 
+  // RFSH next to the end of a fetch's MREQ or an acknowledge's IORQ (Cycle decoder: M1 comes before RFSH),
+  // as the front end delivers it at FILTER_LEN 2. Early: RFSH falls one sample before the strobe, M1 and RD
+  // rise, so RFSH is asserted in the strobe's last cycle. Late: RFSH falls one sample after them together
+  // with a FILTER_LEN-1 sample glitch on the strobe, which keeps the filtered strobe 2 x (FILTER_LEN-1)
+  // cycles longer than M1 and RD, with RFSH asserted in its last cycle. Then the refresh, as in m_cycle.
+  function automatic void rfsh_order_cycle(bit is_inta, bit late, int unsigned wait_count);
+    pins_t base;
+    pins_t strobes;
+    pins_t tail;
+    bit [DATA_W-1:0] data;
+    base = idle_bus(ADDR_W'(rng.rnd32()));
+    data = DATA_W'(rng.rnd32());
+    strobes = base;
+    strobes.m1 = 1;
+    half(strobes, 1, data);  // T1
+    if (!is_inta) begin
+      strobes.mreq = 1;
+      strobes.rd   = 1;
+    end
+    half(strobes, 0, data);
+    half(strobes, 1, data);  // T2
+    if (is_inta) begin
+      // two automatic wait states; IORQ inside them
+      half(strobes, 0, data);
+      half(strobes, 1, data);
+      strobes.iorq = 1;
+      half(strobes, 0, data);
+      half(strobes, 1, data);
+    end
+    for (int w = 0; w < int'(wait_count); w++) begin
+      strobes.wait_req = 1;
+      half(strobes, 0, data);
+      strobes.wait_req = 0;
+      half(strobes, 1, data);
+    end
+    if (late) begin
+      half(strobes, 0, data);
+    end else begin
+      strobes.clk = 0;
+      put(strobes, data, half_len - 1);
+      strobes.rfsh = 1;
+      put(strobes, data, 1);
+    end
+    // T3: M1 and RD end, the refresh address and RFSH; the strobe ends with them or two cycles later
+    base.addr = ADDR_W'(rng.rnd32());
+    base.rfsh = 1;
+    if (late) begin
+      tail      = base;
+      tail.clk  = 1;
+      tail.rfsh = 0;
+      tail.mreq = !is_inta;
+      tail.iorq = is_inta;
+      put(tail, data, 1);
+      tail.rfsh = 1;
+      put(tail, data, 1);
+      base.clk = 1;
+      put(base, data, half_len - 2);
+    end else begin
+      half(base, 1, data);
+    end
+    base.mreq = 1;
+    half(base, 0, data);
+    half(base, 1, data);  // T4
+    base.mreq = 0;
+    half(base, 0, data);
+    expect_type_q.push_back(is_inta ? TYPE_INTA : TYPE_FETCH);
+    expect_case_q.push_back(
+        is_inta ? (late ? ORDER_INTA_LATE : ORDER_INTA_EARLY) :
+                                      (late ? ORDER_FETCH_LATE : ORDER_FETCH_EARLY));
+    expect_type_q.push_back(TYPE_REFRESH);
+    expect_case_q.push_back(ORDER_OTHER);
+  endfunction
+
   // a violation pattern of the chosen cause inside or between cycles
   function automatic void violation(int unsigned cause);
     pins_t value;
@@ -280,6 +365,17 @@ module tb_busdec_cycle;
           put(value, cur_data, 1);
         end
       end
+      "rfsh_order": begin
+        // an idle half T-state first (also over the reset at the start), then one M-cycle
+        put(idle_pins, cur_data, half_len);
+        if (rng.chance(20)) begin
+          m_cycle(TYPE_MEM_RD, 0);
+          expect_type_q.push_back(TYPE_MEM_RD);
+          expect_case_q.push_back(ORDER_OTHER);
+        end else begin
+          rfsh_order_cycle(rng.chance(30), rng.chance(50), rng.chance(60) ? 0 : rng.urange(1, 2));
+        end
+      end
       default: begin
         if (rng.chance(10)) state_changes();
         choice = rng.urange(0, 99);
@@ -324,7 +420,13 @@ module tb_busdec_cycle;
         "state records %0d (delayed %0d), with waits %0d, prefix %0d, saturated %0d, epoch wraps %0d, resets %0d",
         state_recs, delayed_state_recs, wait_recs, prefix_recs, sat_recs, epoch_wraps, reset_count);
     missing = 0;
-    if (test_name != "random" && test_name != "reset_op" && test_name != "clear") begin
+    if (test_name == "rfsh_order") begin
+      $display(
+          "RFSH order: fetch early %0d late %0d, acknowledge early %0d late %0d, other %0d, wrong type %0d",
+          order_matched[ORDER_FETCH_EARLY], order_matched[ORDER_FETCH_LATE], order_matched[ORDER_INTA_EARLY],
+          order_matched[ORDER_INTA_LATE], order_matched[ORDER_OTHER], order_wrong);
+      foreach (order_matched[k]) if (order_matched[k] == 0) missing = 1;
+    end else if (test_name != "random" && test_name != "reset_op" && test_name != "clear") begin
       for (int y = 0; y < NUM_TYPES - 1; y++) if (type_seen[y] == 0) missing = 1;
       if (state_recs == 0 || wait_recs == 0 || prefix_recs == 0) missing = 1;
     end
@@ -357,6 +459,8 @@ module tb_busdec_cycle;
     reset_count = 0;
     foreach (type_seen[y]) type_seen[y] = 0;
     foreach (cause_seen[k]) cause_seen[k] = 0;
+    foreach (order_matched[k]) order_matched[k] = 0;
+    order_wrong = 0;
     foreach (bit_hold[b]) bit_hold[b] = rng.urange(0, 8);
     inject_viol = 0;
     wrap_loads = 0;
@@ -373,6 +477,7 @@ module tb_busdec_cycle;
       "saturate": run_cycles = 400000;
       "clear": ;
       "reset_op": reset_every = 4999;
+      "rfsh_order": ;
       default: begin
         $display("unknown test %s", test_name);
         errors++;
@@ -419,6 +524,33 @@ module tb_busdec_cycle;
                 dut_viol_count[k],
                 model.viol_count[k]
             );
+        end
+      end
+      // rfsh_order: each bus record against the type its stimulus was built for
+      if (test_name == "rfsh_order" && dut_rec_valid === 1'b1 && dut_rec.kind == KIND_BUS) begin
+        if (expect_type_q.size() == 0) begin
+          errors++;
+          order_wrong++;
+          $display("ERROR cycle %0d: bus record type %0d with none expected", cycle, dut_rec.ctype);
+        end else begin
+          cycle_type_e expect_type;
+          int unsigned expect_case;
+          expect_type = expect_type_q.pop_front();
+          expect_case = expect_case_q.pop_front();
+          if (dut_rec.ctype != expect_type) begin
+            errors++;
+            order_wrong++;
+            if (order_wrong < 10)
+              $display(
+                  "ERROR cycle %0d: bus record type %0d, expected %0d (case %0d)",
+                  cycle,
+                  dut_rec.ctype,
+                  expect_type,
+                  expect_case
+              );
+          end else begin
+            order_matched[expect_case]++;
+          end
         end
       end
       if (model.rec_valid && rst_n) begin

@@ -28,7 +28,7 @@ package bd_z80_pkg;
   localparam longint unsigned EDGE_PHASE_PS = 1250;  // core rising edges at 1250 + 2500 k ps
   localparam longint unsigned DLY_MIN_PS = 10000;  // strobe delay after a CLK edge
   localparam longint unsigned SKEW_PS = 2000;  // bit-to-bit skew of address and data
-  localparam longint unsigned ORDER_PS = 3000;  // RFSH after MREQ: more than one sample apart
+  localparam longint unsigned ORDER_PS = 3000;  // refresh address, IORQ and RFSH's rise after MREQ's rise
   localparam longint unsigned HOLD_MAX_PS = 4000;  // read data hold after RD rises
   localparam longint unsigned WDATA_HOLD_PS = 8000;  // write data hold after WR rises
   localparam longint unsigned NEVER = 64'hFFFF_FFFF_FFFF_FFFF;
@@ -380,7 +380,8 @@ package bd_z80_pkg;
       at(up, P_MREQ, 1);
       at(up + rng.urange(0, 1000), P_RD, 1);
       at(up + rng.urange(0, 1000), P_M1, 1);
-      at(up + 1000 + ORDER_PS, P_RFSH, 0);
+      // RFSH falls after the same CLK edge with its own delay: before or after MREQ, RD and M1 rise
+      at(dly(), P_RFSH, 0);
       at(up + ORDER_PS, P_IORQ, 1);
       at_addr(up + ORDER_PS, raddr);
       at_data(up + rng.urange(0, HOLD_MAX_PS), FLOAT_DATA);
@@ -555,6 +556,112 @@ package bd_z80_pkg;
         t_high();
         t_low();
       end
+    endtask
+
+    // -----------------------------------------------------------------------------------------
+    // directed drive, pin sample by pin sample (glitch injector and ringing off, run() returned)
+    // -----------------------------------------------------------------------------------------
+    pins_t wave[$];  // entry s: the pin sample of the s-th core cycle of the directed drive
+
+    // `pin` at `value` from pin sample `first` to the end of the wave
+    function void wave_from(int unsigned first, int unsigned pin, bit value);
+      pins_t level;
+      for (int unsigned s = first; s < wave.size(); s++) begin
+        level      = wave[s];
+        level[pin] = value;
+        wave[s]    = level;
+      end
+    endfunction
+
+    function void wave_addr_from(int unsigned first, logic [15:0] value);
+      for (int b = 0; b < 16; b++) wave_from(first, P_ADDR + b, value[b]);
+    endfunction
+
+    function void wave_data_from(int unsigned first, logic [7:0] value);
+      for (int b = 0; b < 8; b++) wave_from(first, P_DATA + b, value[b]);
+    endfunction
+
+    // Each entry set between two core edges, so that the next edge samples it
+    task automatic drive_wave();
+      if ($time % SAMPLE_PS != 0) #(SAMPLE_PS - $time % SAMPLE_PS);
+      foreach (wave[s]) begin
+        bus.level = wave[s];
+        #(SAMPLE_PS);
+      end
+    endtask
+
+    // An opcode fetch of 0x3E at 0x0100, its refresh, and a memory read of 0x55 at 0x0101, between idle
+    // T-states, at the current CLK (a whole number of samples a half T-state). Every change comes DLY samples
+    // after its CLK edge; read data stays one sample after RD rises. MREQ, RD and M1 rise in pin sample p,
+    // DLY after T3's rising edge. RFSH falls in sample p - 1; or, with `mreq_glitch`, in sample p + 1, where
+    // MREQ goes low again for FILTER_LEN - 1 samples.
+    task automatic fetch_read_rfsh_order(bit mreq_glitch);
+      localparam int unsigned DLY = 4;
+      localparam int unsigned IDLE_BEFORE = 2;
+      localparam int unsigned IDLE_AFTER = 3;
+      localparam int unsigned BUS_TSTATES = 7;  // the fetch with its refresh, then the read
+      localparam logic [15:0] FETCH_ADDR = 16'h0100;
+      localparam logic [7:0] OPCODE = 8'h3E;
+      localparam logic [7:0] READ_DATA = 8'h55;
+      int unsigned half;
+      int unsigned tstate;
+      int unsigned fetch_t1;
+      int unsigned read_t1;
+      int unsigned rise_p;
+      logic [15:0] raddr;
+      pins_t idle;
+      half = int'(half_ps / SAMPLE_PS);
+      tstate = 2 * half;
+      idle = '1;
+      idle.clk = 0;
+      idle.addr = '0;
+      idle.data = FLOAT_DATA;
+      idle.reset = reset_line;
+      wave.delete();
+      repeat ((IDLE_BEFORE + BUS_TSTATES + IDLE_AFTER) * tstate) wave.push_back(idle);
+      for (int unsigned k = 0; k < IDLE_BEFORE + BUS_TSTATES + IDLE_AFTER; k++) begin
+        wave_from(k * tstate, P_CLK, 1);
+        wave_from(k * tstate + half, P_CLK, 0);
+      end
+      // opcode fetch T1 to T3, refresh T3 and T4
+      fetch_t1 = IDLE_BEFORE * tstate;
+      rise_p = fetch_t1 + 2 * tstate + DLY;
+      raddr = {i_reg, r_reg};
+      wave_addr_from(fetch_t1 + DLY, FETCH_ADDR);
+      wave_from(fetch_t1 + DLY, P_M1, 0);
+      wave_from(fetch_t1 + half + DLY, P_MREQ, 0);
+      wave_from(fetch_t1 + half + DLY, P_RD, 0);
+      wave_data_from(fetch_t1 + tstate + half + DLY, OPCODE);
+      wave_from(rise_p, P_MREQ, 1);
+      wave_from(rise_p, P_RD, 1);
+      wave_from(rise_p, P_M1, 1);
+      wave_data_from(rise_p + 1, FLOAT_DATA);
+      if (mreq_glitch) begin
+        wave_from(rise_p + 1, P_RFSH, 0);
+        wave_from(rise_p + 1, P_MREQ, 0);
+        wave_from(rise_p + filter_len, P_MREQ, 1);
+      end else begin
+        wave_from(rise_p - 1, P_RFSH, 0);
+      end
+      wave_addr_from(rise_p + 1, raddr);
+      wave_from(fetch_t1 + 2 * tstate + half + DLY, P_MREQ, 0);
+      wave_from(fetch_t1 + 3 * tstate + half + DLY, P_MREQ, 1);
+      wave_from(fetch_t1 + 4 * tstate + DLY, P_RFSH, 1);
+      // memory read T1 to T3
+      read_t1 = fetch_t1 + 4 * tstate;
+      wave_addr_from(read_t1 + DLY, FETCH_ADDR + 16'h1);
+      wave_from(read_t1 + half + DLY, P_MREQ, 0);
+      wave_from(read_t1 + half + DLY, P_RD, 0);
+      wave_data_from(read_t1 + tstate + half + DLY, READ_DATA);
+      wave_from(read_t1 + 2 * tstate + half + DLY, P_MREQ, 1);
+      wave_from(read_t1 + 2 * tstate + half + DLY, P_RD, 1);
+      wave_data_from(read_t1 + 2 * tstate + half + DLY + 1, FLOAT_DATA);
+      // the cycles as the specification's count table gives them
+      log_cycle(TYPE_FETCH, FETCH_ADDR, OPCODE, 1, 2, 0);
+      log_cycle(TYPE_REFRESH, raddr, FLOAT_DATA, 0, 1, 0);
+      log_cycle(TYPE_MEM_RD, FETCH_ADDR + 16'h1, READ_DATA, 1, 2, 0);
+      r_reg = {r_reg[7], 7'(r_reg[6:0] + 1)};
+      drive_wave();
     endtask
 
     // -----------------------------------------------------------------------------------------

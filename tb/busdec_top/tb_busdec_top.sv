@@ -770,6 +770,66 @@ module tb_busdec_top #(
   endtask
   bit [1:0] rng_dummy;
 
+  // RFSH next to a fetch's MREQ rise (Cycle decoder: M1 comes before RFSH). Reset values, TRACE_CFG ALWAYS,
+  // CLK 20 MHz: an opcode fetch of 0x3E at 0x0100 and a memory read of 0x55 at 0x0101, with RFSH low from one
+  // sample before MREQ's rise, or from one sample after it with a FILTER_LEN-1 sample MREQ glitch in that
+  // sample. The stream holds the fetch (T_STATES 2) and the read, the refresh dropped by TYPE_KEEP; one of
+  // each counted.
+  task automatic test_rfsh_order(bit mreq_glitch);
+    bit [31:0] count_fetch;
+    bit [31:0] count_refresh;
+    bit        stream_ok;
+    int        data_offset;
+    // the Z80 model, held in reset since the start, stops; no injected glitch or ringing from here on
+    cpu.glitch_per_half = 0;
+    cpu.ring_percent = 0;
+    cpu.stop_cpu = 1;
+    wait_z80_t(3);
+    cpu.set_clock(200);
+    cpu.set_reset(1);
+    wait_cycles(20);
+    bfm_check = 1;
+    bfm_skip_refresh = 1;
+    reg_write(REG_TRACE_CFG, 32'(MODE_ALWAYS));
+    // +data_offset: DATA_OFFSET other than its reset value (the data condition of Z80 bus timing)
+    if ($value$plusargs("data_offset=%d", data_offset)) reg_write(REG_DATA_OFFSET, 32'(data_offset));
+    cmd(3'b001);
+    cpu.fetch_read_rfsh_order(mreq_glitch);
+    wait_cycles(20);
+    cmd(3'b010);
+    drain();
+    read_all();
+    reg_read(REG_CYCLE_BASE + 8'(4 * TYPE_FETCH), count_fetch);
+    reg_read(REG_CYCLE_BASE + 8'(4 * TYPE_REFRESH), count_refresh);
+    $display("CYCLE_COUNT FETCH %0d REFRESH %0d, %0d records on the stream", count_fetch, count_refresh,
+             stream_q.size());
+    if (count_fetch != 1 || count_refresh != 1) begin
+      $display("ERROR: CYCLE_COUNT FETCH %0d REFRESH %0d, expected 1 and 1", count_fetch, count_refresh);
+      errors++;
+    end
+    stream_ok = stream_q.size() == 2;
+    if (stream_ok) begin
+      stream_ok = stream_q[0].kind == KIND_BUS && stream_q[0].ctype == TYPE_FETCH &&
+          stream_q[0].info[INFO_ADDR_LSB+:ADDR_W] == 16'h0100 &&
+          stream_q[0].info[INFO_DATA_LSB+:DATA_W] == 8'h3E &&
+          stream_q[0].info[INFO_TSTATES_LSB+:COUNT8_W] == 8'd2 && stream_q[1].kind == KIND_BUS &&
+          stream_q[1].ctype == TYPE_MEM_RD && stream_q[1].info[INFO_ADDR_LSB+:ADDR_W] == 16'h0101 &&
+          stream_q[1].info[INFO_DATA_LSB+:DATA_W] == 8'h55 &&
+          stream_q[1].info[INFO_TSTATES_LSB+:COUNT8_W] == 8'd2;
+    end
+    if (!stream_ok) begin
+      $display(
+          "ERROR: the stream is not the fetch of 3E at 0100 and the read of 55 at 0101 (T_STATES 2 each)");
+      foreach (stream_q[k]) begin
+        $display("  record kind %0d type %0d addr %h data %h T %0d", stream_q[k].kind, stream_q[k].ctype,
+                 stream_q[k].info[INFO_ADDR_LSB+:ADDR_W], stream_q[k].info[INFO_DATA_LSB+:DATA_W],
+                 stream_q[k].info[INFO_TSTATES_LSB+:COUNT8_W]);
+      end
+      errors++;
+    end
+    report_targets(1);
+  endtask
+
   // everything random: clock, configuration, board events, faults, back-pressure
   task automatic test_random();
     int unsigned clocks[] = '{25, 40, 80, 200};
@@ -872,6 +932,8 @@ module tb_busdec_top #(
       "bad_access": test_bad_access();
       "reset_op": test_reset_op();
       "random": test_random();
+      "rfsh_early": test_rfsh_order(0);
+      "rfsh_glitch": test_rfsh_order(1);
       default: begin
         $display("unknown test %s", test_name);
         errors++;

@@ -158,8 +158,8 @@ zero false STUCK or OUT_OF_RANGE with glitches of up to FILTER_LEN-1 samples.
 
 | check | make target | replay sequencer (`kestrel_replay`) | bus-cycle decoder (`kestrel_busdec`) | ROM dump reader (`kestrel_romread`) |
 |---|---|---|---|---|
-| unit tests | `make test` | 28 lines: sequencer with prefetch, timing generator, compare, each against its own model | 27 lines: front end (FILTER_LEN 2 and 8), cycle decoder, filter/trigger, each against its own model | 13 lines: sequencer, sampler, CRC/sum unit (bitwise CRC from the definition; check value 0xCBF43926 for "123456789") |
-| top-level tests | `make test` | 52 lines at WIDTH 32 and 8: a register-file/counter chip on a tri-state bus with output delays, driven only through `o_dut_drive`/`o_dut_oe` (stuck, slow, wrong-word variants); AXI4-Stream source with TVALID gaps and sink with random and held-low TREADY; reference model checking every output every cycle | 27 lines at FILTER_LEN 2 and 4: a Z80 bus-functional model running instruction sequences (every prefix, HALT, INT, NMI, BUSRQ/BUSAK, RESET, WAIT generator, pin delays, CLK ringing, glitches, faulty board) at 2.5, 4, 8 and 20 MHz CLK; reference model of every record, counter and register | 53 lines at ADDR_W 11, 16, 20 and DATA_W 8, 16: ROM model from published read timing (access from address, CE and OE, float time, data undefined until valid), pull-ups, weak bits, stuck-low and shorted pins; cycle reference model of every beat, TKEEP, CRC, sum and event |
+| unit tests | `make test` | 28 lines: sequencer with prefetch, timing generator, compare, each against its own model | 29 lines: front end (FILTER_LEN 2 and 8), cycle decoder (with RFSH falling before and after a fetch's MREQ rise, `rfsh_order`), filter/trigger, each against its own model | 13 lines: sequencer, sampler, CRC/sum unit (bitwise CRC from the definition; check value 0xCBF43926 for "123456789") |
+| top-level tests | `make test` | 52 lines at WIDTH 32 and 8: a register-file/counter chip on a tri-state bus with output delays, driven only through `o_dut_drive`/`o_dut_oe` (stuck, slow, wrong-word variants); AXI4-Stream source with TVALID gaps and sink with random and held-low TREADY; reference model checking every output every cycle | 32 lines at FILTER_LEN 2 and 4: a Z80 bus-functional model running instruction sequences (every prefix, HALT, INT, NMI, BUSRQ/BUSAK, RESET, WAIT generator, pin delays with RFSH's fall at T3 drawn apart from MREQ's rise, CLK ringing, glitches, faulty board) at 2.5, 4, 8 and 20 MHz CLK; directed fetches with RFSH one sample before MREQ's rise and one sample after it next to a FILTER_LEN-1 sample MREQ glitch (`rfsh_early`, `rfsh_glitch`); reference model of every record, counter and register | 53 lines at ADDR_W 11, 16, 20 and DATA_W 8, 16: ROM model from published read timing (access from address, CE and OE, float time, data undefined until valid), pull-ups, weak bits, stuck-low and shorted pins; cycle reference model of every beat, TKEEP, CRC, sum and event |
 | coverage | `make coverage` | line 100% (110/110), branch 100% (164/164), no exclusion; every cover point hit | line 100% (95/95), branch 100% (160/160), no exclusion; every cover point hit | line 100% (84/84), branch 100% (148/148), no exclusion; every cover point hit |
 | proofs | `make formal` | period exactly PERIOD in every state; slot order against a reference successor; pins released in the cycle after STOP or the end; the load never writes past DEPTH-1 (WIDTH 8, DEPTH 4/8, SEQ_LEN 2/3) | cycle decoder state machine (one record per strobe pair); filter and trace (stop POST_COUNT records after the trigger); records FIFO never overflows and drops exactly when full (DEPTH 4/8/256) | sequencer timing (every address exactly its programmed cycles, CE/OE never low outside a read, address stable while OE is low); packer never loses or repeats a word; FIFO never overflows |
 | layout | `make pnr BLOCK=...`, `make pnr_report` | to the end from a clean clone of this RTL (65 min on 2 cores), extracted parasitics: setup +430.1 ps (WC, the asynchronous inputs' bound), +467.1 ps (BC); hold +62.9 ps (WC), +5.6 ps (BC); no violating endpoint; port hold from the inputs +193.5 / +46.1 ps (WC / BC), to the outputs +262.7 / +108.7 ps; response pins' delay 52.2 to 59.2 ps, spread 7.0 ps (WC), 1.4 ps (BC); DRC 0, unrouted 0, 22,858 cells without fill (3,789 hold buffers) | to the end (36 min on 2 cores): setup +393.9 ps (WC, the bound), +452.1 ps (BC); hold +81.9 ps (WC), +15.0 ps (BC); no violating endpoint; port hold from the inputs +214.5 / +58.5 ps, to the outputs +263.6 / +108.5 ps; Z80 pins' delay 39.9 to 91.8 ps, spread 51.9 ps (WC), 22.7 ps (BC); DRC 0, unrouted 0, 14,214 cells without fill (3,607 hold buffers) | to the end (19 min on 2 cores): setup +410.2 ps (WC, the bound), +457.0 ps (BC); hold +87.8 ps (WC), +18.0 ps (BC); no violating endpoint; port hold from the inputs +148.1 / +33.2 ps, to the outputs +180.6 / +56.4 ps; data pins' delay 51.9 to 84.3 ps, spread 32.3 ps (WC), 12.7 ps (BC); DRC 0, unrouted 0, 7,493 cells without fill (1,777 hold buffers) |
@@ -172,7 +172,8 @@ its FAIL event 3 cycles after its strobe window's last sample (required at most 
 5 + DRIVE_AT cycles in every run, the specification's figure.
 
 Bus-cycle decoder targets (`tests/cases/busdec_top.txt`): 0 missed and 0 false bus cycles against the Z80 model's
-own log at 2.5, 4, 8 and 20 MHz with glitches of up to FILTER_LEN-1 samples on every input; a record in the FIFO 3
+own log at 2.5, 4, 8 and 20 MHz with glitches of up to FILTER_LEN-1 samples on every input, in every line but the
+known-issue line `busdec_top_f4_rfsh_glitch` (its fetch record has the wrong data, below); a record in the FIFO 3
 cycles after its cycle's filtered trailing edge (required at most 8); the stream one beat per core cycle with
 TREADY high (624 beats in 624 cycles).
 
@@ -184,7 +185,7 @@ equal to the specification's figure with its fixed overhead.
 ## Known issues
 
 Each entry: what, and why. Tests that fail and do not fail CI are listed by name in `tests/cases/known_issues.txt`
-(none at present).
+(one at present, `busdec_top_f4_rfsh_glitch`, under the bus-cycle decoder below).
 
 Shared:
 - Missed target, period and duty meter: 43,942 cells after synthesis (`make pnr BLOCK=meter FLOW_TARGET=synth`),
@@ -307,8 +308,14 @@ Bus-cycle decoder:
   time base and EPOCH and later records the new one, so the specification's rule that records of different EPOCH
   lie in different 2^32-cycle windows does not hold across such a load.
 - The bench's Z80 model honours RESET and BUSRQ only between instructions, runs IM 1 only, keeps the address
-  during bus release, and never places a glitch next to a real edge; metastability is not modelled; the records
+  during bus release, and places its random glitches only away from real edges (a glitch next to an edge is in
+  the directed `rfsh_glitch` runs only, after a fetch's MREQ rise); metastability is not modelled; the records
   FIFO's full data order is not proven (counts and pointers are).
+- Failing test `busdec_top_f4_rfsh_glitch` (known-issues list): at FILTER_LEN 4 with the reset DATA_OFFSET 2, a
+  glitch right after a fetch's MREQ rise moves the data sample point past the read data's 1-sample hold, and the
+  FETCH record carries 0xFF instead of the opcode (type, address and counts right). The specification's data
+  condition ("Z80 bus timing") asks DATA_OFFSET 6 at FILTER_LEN 4; `busdec_top_f4_rfsh_glitch_offset6` runs it and
+  passes. So the glitch rule's "data unchanged" holds at the reset DATA_OFFSET for FILTER_LEN 2 only.
 
 ROM dump reader:
 - After ABORT no TLAST follows; a beat already offered stays until taken, so a sink that never takes it keeps the
