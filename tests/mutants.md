@@ -108,9 +108,9 @@ its seed and the 15/15 control/data split are unchanged.
 | m19 | data | km_axil_regs.sv:230 | km_axil_regs.sv:210 | moved up; the EDGE_CFG read view |
 | m20 | data | km_axil_regs.sv:428 | km_axil_regs.sv:409 | moved up; the EDGE_CFG FALLING_B field |
 
-The six moved rows have not been run at their new lines with this table: their results below are from the
-run on the drawn lines, and each is marked so, until `make mutants` is run again on the moved lines with the
-register-file bench (`tb/axil_regs`) at the register file's new timing.
+The six moved rows were run at their new lines with the register-file bench (`tb/axil_regs`) at the register
+file's new timing (`make mutants MUTANT_BLOCKS=match MUTANTS="m02 m06 m11 m17 m19 m20"`, 2026-12-20: 6 killed,
+0 survived, 436 s); their results below are from that run.
 
 The pair count since the arm added to `km_comparator.sv` (for TRIG_INDEX) and the renamed input of
 `km_monitor_ctrl.sv` moved eight more rows down, with their text unchanged: m01 (line 82 to 83), m15 (125 to
@@ -155,33 +155,34 @@ monitor's TRIGGERED state leaving to ARMED instead of IDLE (fails). These contro
 ## Table
 
 The result column is what `make mutants BUILD=/tmp/build_mut JOBS=3` printed (tests/mutants.sh, run of
-2026-12-19 on the list and RTL as committed with this table). A kill through `Assertion failed in
+2026-12-19 on the list and RTL as committed with this table), except the six moved rows (m02, m06, m11, m17, m19,
+m20), which are from the run of 2026-12-20 named above. A kill through `Assertion failed in
 tb_<bench>.fail` or a line starting `ERROR`/`MISMATCH` is the bench's own check against its model; a kill
 through `u_dut.a_*`, `u_qualifier.a_*` or another RTL instance is an RTL assertion that ended the run before
-the bench's verdict (m02, m05, m09, m12, m14, m25).
+the bench's verdict (m02, m05, m06, m09, m12, m14, m25).
 
 | id | file:line | old text | new text | test | result |
 |---|---|---|---|---|---|
 | m01 | km_monitor_ctrl.sv:83 | `= i_cmd_sw_trigger;` | `= i_trig_ext;` | monitor_ctrl_directed_s1 | killed monitor_ctrl_directed_s1: [661] %Error: tb_monitor_ctrl.sv:110: Assertion failed in tb_monitor_ctrl.fail: cycle 66: o_trigger_now: expected 0000000000000001 got 0000000000000000 |
-| m02 | km_axil_slave.sv:127 | `if (rvalid_r && i_axil_rready) begin` | `if (rvalid_r) begin` | axil_regs_directed_s1 | not run at the new line; on the drawn line: killed axil_regs_directed_s1: [115] %Error: km_axil_regs.sv:572: Assertion failed in tb_axil_regs.u_env_alt.u_dut.a_rvalid_held: 'assert' failed. |
+| m02 | km_axil_slave.sv:127 | `if (rvalid_r && i_axil_rready) begin` | `if (rvalid_r) begin` | axil_regs_directed_s1 | killed axil_regs_directed_s1: [115] %Error: km_axil_slave.sv:193: Assertion failed in tb_axil_regs.u_env_alt.u_dut.u_port.a_rvalid_held: 'assert' failed. |
 | m03 | km_strobe_sampler.sv:56 | `strobe && i_armed` | `i_accept && i_armed` | ss_offset1_s1 | killed ss_offset1_s1: MISMATCH cycle 11: o_valid expected 0 got 1 |
 | m04 | km_comparator.sv:189 | `= mismatch_count_r;` | `= pair_count_r;` | comparator_directed_s1 | killed comparator_directed_s1: [220] %Error: tb_comparator.sv:121: Assertion failed in tb_comparator.fail: cycle 22: o_mismatch_count: expected 00000000000000000000000000000002 got 0000000000 |
 | m05 | km_edge_qualifier.sv:138 | `timeout_seen_nxt   = 1'b0;` | `timeout_seen_nxt   = timeout_seen_r;` | top_bus_stop_1 | killed top_bus_stop_1: [7313750] %Error: km_edge_qualifier.sv:243: Assertion failed in tb_top.dut.u_frontend_a.u_qualifier.a_run_start_clears: 'assert' failed. |
-| m06 | km_axil_regs.sv:395 | `word_index(REG_CMD)` | `word_index(REG_EVENTS)` | axil_regs_directed_s1 | not run at the new line; on the drawn line: killed axil_regs_directed_s1: [20645] %Error: ar_env.sv:145: Assertion failed in tb_axil_regs.u_env_default.fail: [ADDR_W 8 DEPTH 256] cycle 2065: CMD pulses 0011, expected 0000 |
+| m06 | km_axil_regs.sv:395 | `word_index(REG_CMD)` | `word_index(REG_EVENTS)` | axil_regs_directed_s1 | killed axil_regs_directed_s1: [24145] %Error: km_axil_regs.sv:538: Assertion failed in tb_axil_regs.u_env_default.u_dut.a_commands_at_commit: 'assert' failed. |
 | m07 | km_skew_aligner.sv:305 | `out_viol_b_nxt     = 1'b0;` | `out_viol_a_nxt     = 1'b0;` | tests/equiv/eq_arm_aligner.eqy | equivalent: tests/equiv/eq_arm_aligner.eqy |
 | m08 | km_edge_qualifier.sv:155 | `if (timeout && !timeout_seen_r) begin` | `if (timeout && timeout_seen_r) begin` | top_bus_stop_1 | killed top_bus_stop_1: ERROR: cycle 2068: read 0xac: RRESP 0 RDATA 0x00000000, model 0 0x0000004d (care 0xffffffff) |
 | m09 | km_edge_qualifier.sv:70 | `count_r < i_max_period` | `count_r <= i_max_period` | top_bus_stop_1 | killed top_bus_stop_1: [4283750] %Error: km_edge_qualifier.sv:205: Assertion failed in tb_top.dut.u_frontend_a.u_qualifier.a_timeout_exact: 'assert' failed. |
 | m10 | km_skew_aligner.sv:344 | `lost_event_r     <= 1'b0;` | `lost_event_r     <= 1'b1;` | al_skew_s1 | killed al_skew_s1: MISMATCH cycle 1 MAX_SKEW=4: o_lost/o_lost_event expected 0/0 got 0/1 |
-| m11 | km_axil_regs.sv:402 | `= wr_data[NUM_EVENTS-1:0] & wr_lane_mask[NUM_EVENTS-1:0];` | `= wr_data[NUM_EVENTS-1:0];` | axil_regs_random_s1 | not run at the new line; on the drawn line: killed axil_regs_random_s1: [2435] %Error: ar_env.sv:145: Assertion failed in tb_axil_regs.u_env_alt.fail: [ADDR_W 10 DEPTH 16] cycle 244: o_events_clear 147, expected 100 |
+| m11 | km_axil_regs.sv:402 | `= wr_data[NUM_EVENTS-1:0] & wr_lane_mask[NUM_EVENTS-1:0];` | `= wr_data[NUM_EVENTS-1:0];` | axil_regs_random_s1 | killed axil_regs_random_s1: [1765] %Error: ar_env.sv:128: Assertion failed in tb_axil_regs.u_env_alt.fail: [ADDR_W 10 DEPTH 16] cycle 177: o_events_clear 0a1, expected 000 |
 | m12 | km_skew_aligner.sv:292 | `rd_ptr_b_nxt       = '0;` | `rd_ptr_b_nxt       = rd_ptr_b_r;` | al_runstart_s1 | killed al_runstart_s1: [455] %Error: km_skew_aligner.sv:437: Assertion failed in tb_skew_aligner.u_aligner_skew4.a_ptr_b_consistent: 'assert' failed. |
 | m13 | km_strobe_sampler.sv:62 | `valid_r       <= 1'b0;` | `valid_r       <= valid_nxt;` | ss_reset_armed_s1 | killed ss_reset_armed_s1: MISMATCH cycle 326: o_valid expected 0 got 1 |
 | m14 | km_comparator.sv:241 | `div_latched_r    <= div_latched_nxt;` | `div_latched_r    <= div_write;` | comparator_directed_s1 | killed comparator_directed_s1: [135] %Error: km_comparator.sv:341: Assertion failed in tb_comparator.u_dut.a_div_zero_until_latched: 'assert' failed. |
 | m15 | km_monitor_ctrl.sv:126 | `state_nxt = MON_IDLE;` | `state_nxt = state_r;` | tests/equiv/monitor_default.eqy | equivalent: tests/equiv/monitor_default.eqy |
 | m16 | km_capture_ctrl.sv:166 | `END_OVERFLOW` | `END_POST_LEN` | capture_stream_overflow_s1 | killed capture_stream_overflow_s1: [675] %Error: cs_env.sv:156: Assertion failed in tb_capture_stream.u_env_small.fail: [DEPTH 8] cycle 68: END_REASON 1, expected 2 |
-| m17 | km_axil_regs.sv:424 | `= wr_merged & PIN_MASK;` | `= wr_data & PIN_MASK;` | axil_regs_random_s1 | not run at the new line; on the drawn line: killed axil_regs_random_s1: [11735] %Error: ar_env.sv:145: Assertion failed in tb_axil_regs.u_env_alt.fail: [ADDR_W 10 DEPTH 16] cycle 1174: o_cfg 0c30020fa000000000522bd3b4000000020145d07 |
+| m17 | km_axil_regs.sv:424 | `= wr_merged & PIN_MASK;` | `= wr_data & PIN_MASK;` | axil_regs_random_s1 | killed axil_regs_random_s1: [1425] %Error: ar_env.sv:128: Assertion failed in tb_axil_regs.u_env_default.fail: [ADDR_W 8 DEPTH 256] cycle 143: o_cfg 00000440000000000000000000000000022b77c |
 | m18 | km_comparator.sv:148 | `care_diff_ext = '0;` | `care_diff_ext = '1;` | top_small_diverge_1 | killed top_small_diverge_1: ERROR: cycle 4147: read 0x8c: RRESP 0 RDATA 0xffffff10, model 0 0x00000010 (care 0xffffffff) |
-| m19 | km_axil_regs.sv:210 | `= cfg_r.falling_a;` | `= cfg_r.falling_b;` | axil_regs_directed_s1 | not run at the new line; on the drawn line: killed axil_regs_directed_s1: [2575] %Error: ar_env.sv:145: Assertion failed in tb_axil_regs.u_env_default.fail: [ADDR_W 8 DEPTH 256] cycle 258: read: RDATA 0000c900 RRESP 00, expected 0000c |
-| m20 | km_axil_regs.sv:409 | `wr_merged[EDGE_FALLING_B]` | `wr_merged[EDGE_FALLING_A]` | axil_regs_directed_s1 | not run at the new line; on the drawn line: killed axil_regs_directed_s1: [2515] %Error: ar_env.sv:145: Assertion failed in tb_axil_regs.u_env_default.fail: [ADDR_W 8 DEPTH 256] cycle 252: o_cfg 39c004400000000000000000000000000000000 |
+| m19 | km_axil_regs.sv:210 | `= cfg_r.falling_a;` | `= cfg_r.falling_b;` | axil_regs_directed_s1 | killed axil_regs_directed_s1: [3125] %Error: ar_env.sv:128: Assertion failed in tb_axil_regs.u_env_default.fail: [ADDR_W 8 DEPTH 256] cycle 313: read: RDATA 0000d700 RRESP 00, expected 0000d |
+| m20 | km_axil_regs.sv:409 | `wr_merged[EDGE_FALLING_B]` | `wr_merged[EDGE_FALLING_A]` | axil_regs_directed_s1 | killed axil_regs_directed_s1: [3085] %Error: ar_env.sv:128: Assertion failed in tb_axil_regs.u_env_default.fail: [ADDR_W 8 DEPTH 256] cycle 309: o_cfg 37d004400000000000000000000000000000000 |
 | m21 | km_strobe_sampler.sv:80 | `= data_r;` | `= i_pins;` | ss_offset0_s1 | killed ss_offset0_s1: MISMATCH cycle 11: bus cycle expected data 08b3f582 stamp fff463 viol 0, got data c172ff1c stamp fff463 viol 0 |
 | m22 | km_comparator.sv:146 | `b_ext = '0;` | `b_ext = '1;` | top_small_match_1 | killed top_small_match_1: ERROR: cycle 6269: stream record 0: got {A 00000015 B ffffff11 n 371 flags c1f0ffe4}, model {A 00000015 B 00000011 n 371 flags c1f0ffe4} |
 | m23 | km_comparator.sv:155 | `= b_ext;` | `= a_ext;` | comparator_directed_s1 | killed comparator_directed_s1: [110] %Error: tb_comparator.sv:121: Assertion failed in tb_comparator.fail: cycle 11: o_record: expected e230baa7000000001234567912345678 got e230baa70000000012 |
