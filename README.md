@@ -162,8 +162,8 @@ zero false STUCK or OUT_OF_RANGE with glitches of up to FILTER_LEN-1 samples.
 | top-level tests | `make test` | 52 lines at WIDTH 32 and 8: a register-file/counter chip on a tri-state bus with output delays, driven only through `o_dut_drive`/`o_dut_oe` (stuck, slow, wrong-word variants); AXI4-Stream source with TVALID gaps and sink with random and held-low TREADY; reference model checking every output every cycle | 32 lines at FILTER_LEN 2 and 4: a Z80 bus-functional model running instruction sequences (every prefix, HALT, INT, NMI, BUSRQ/BUSAK, RESET, WAIT generator, pin delays with RFSH's fall at T3 drawn apart from MREQ's rise, CLK ringing, glitches, faulty board) at 2.5, 4, 8 and 20 MHz CLK; directed fetches with RFSH one sample before MREQ's rise and one sample after it next to a FILTER_LEN-1 sample MREQ glitch (`rfsh_early`, `rfsh_glitch`); reference model of every record, counter and register | 53 lines at ADDR_W 11, 16, 20 and DATA_W 8, 16: ROM model from published read timing (access from address, CE and OE, float time, data undefined until valid), pull-ups, weak bits, stuck-low and shorted pins; cycle reference model of every beat, TKEEP, CRC, sum and event |
 | coverage | `make coverage` | line 100% (110/110), branch 100% (164/164), no exclusion; every cover point hit | line 100% (95/95), branch 100% (160/160), no exclusion; every cover point hit | line 100% (84/84), branch 100% (148/148), no exclusion; every cover point hit |
 | proofs | `make formal` | period exactly PERIOD in every state; slot order against a reference successor; pins released in the cycle after STOP or the end; the load never writes past DEPTH-1 (WIDTH 8, DEPTH 4/8, SEQ_LEN 2/3) | cycle decoder state machine (one record per strobe pair); filter and trace (stop POST_COUNT records after the trigger); records FIFO never overflows and drops exactly when full (DEPTH 4/8/256) | sequencer timing (every address exactly its programmed cycles, CE/OE never low outside a read, address stable while OE is low); packer never loses or repeats a word; FIFO never overflows |
-| layout | `make pnr BLOCK=...`, `make pnr_report` | to the end from a clean clone of this RTL (65 min on 2 cores), extracted parasitics: setup +430.1 ps (WC, the asynchronous inputs' bound), +467.1 ps (BC); hold +62.9 ps (WC), +5.6 ps (BC); no violating endpoint; port hold from the inputs +193.5 / +46.1 ps (WC / BC), to the outputs +262.7 / +108.7 ps; response pins' delay 52.2 to 59.2 ps, spread 7.0 ps (WC), 1.4 ps (BC); DRC 0, unrouted 0, 22,858 cells without fill (3,789 hold buffers) | to the end (36 min on 2 cores): setup +393.9 ps (WC, the bound), +452.1 ps (BC); hold +81.9 ps (WC), +15.0 ps (BC); no violating endpoint; port hold from the inputs +214.5 / +58.5 ps, to the outputs +263.6 / +108.5 ps; Z80 pins' delay 39.9 to 91.8 ps, spread 51.9 ps (WC), 22.7 ps (BC); DRC 0, unrouted 0, 14,214 cells without fill (3,607 hold buffers) | to the end (19 min on 2 cores): setup +410.2 ps (WC, the bound), +457.0 ps (BC); hold +87.8 ps (WC), +18.0 ps (BC); no violating endpoint; port hold from the inputs +148.1 / +33.2 ps, to the outputs +180.6 / +56.4 ps; data pins' delay 51.9 to 84.3 ps, spread 32.3 ps (WC), 12.7 ps (BC); DRC 0, unrouted 0, 7,493 cells without fill (1,777 hold buffers) |
-| gate level | `make gatesim BLOCK=... NETLIST=...` | on the routed netlist of that run: `capture_all` passed (1,280 records at PERIOD 4, none dropped; 170,484 checks, 0 errors); reset check 2,608 checks, 0 errors | on the routed netlist: `cycles_20m` passed (0 missed and 0 false of 893 bus cycles, record latency 3 cycles); reset check 430 checks, 0 errors | on the routed netlist: `pulsed` passed (0 wrong bytes, none lost or repeated, CRC equal to the model's, every address step exact); reset check 1,156 checks, 0 errors (a first run on a synthesis netlist found TKEEP and TLAST unknown after reset; the packer now resets them) |
+| layout | `make pnr BLOCK=...`, `make pnr_report` | to the end from a clean clone of this RTL (65 min on 2 cores), extracted parasitics: setup +430.1 ps (WC, the asynchronous inputs' bound), +467.1 ps (BC); hold +62.9 ps (WC), +5.6 ps (BC); no violating endpoint; port hold from the inputs +193.5 / +46.1 ps (WC / BC), to the outputs +262.7 / +108.7 ps; response pins' delay 52.2 to 59.2 ps, spread 7.0 ps (WC), 1.4 ps (BC); DRC 0, unrouted 0, 22,858 cells without fill (3,789 hold buffers) | to the end from a clean clone with this RTL (73 min on 2 cores of a machine running other jobs): setup +392.3 ps (WC, the bound), +449.1 ps (BC); hold +70.2 ps (WC), +8.0 ps (BC); no violating endpoint; port hold from the inputs +215.3 / +61.7 ps, to the outputs +265.9 / +108.9 ps; Z80 pins' delay 40.1 to 98.9 ps, spread 58.8 ps (WC), 26.3 ps (BC); DRC 0, unrouted 0, 14,303 cells without fill (3,696 hold buffers: 3,507 at clock-tree repair, 189 after global routing) | to the end (19 min on 2 cores): setup +410.2 ps (WC, the bound), +457.0 ps (BC); hold +87.8 ps (WC), +18.0 ps (BC); no violating endpoint; port hold from the inputs +148.1 / +33.2 ps, to the outputs +180.6 / +56.4 ps; data pins' delay 51.9 to 84.3 ps, spread 32.3 ps (WC), 12.7 ps (BC); DRC 0, unrouted 0, 7,493 cells without fill (1,777 hold buffers) |
+| gate level | `make gatesim BLOCK=... NETLIST=...` | on the routed netlist of that run: `capture_all` passed (1,280 records at PERIOD 4, none dropped; 170,484 checks, 0 errors); reset check 2,608 checks, 0 errors | on the routed netlist: `cycles_20m` passed (0 missed and 0 false of 860 bus cycles, record latency 3 cycles); reset check 430 checks, 0 errors | on the routed netlist: `pulsed` passed (0 wrong bytes, none lost or repeated, CRC equal to the model's, every address step exact); reset check 1,156 checks, 0 errors (a first run on a synthesis netlist found TKEEP and TLAST unknown after reset; the packer now resets them) |
 
 Replay targets (`tests/cases/replay_top.txt`): every period exactly PERIOD core cycles at PERIOD 4 through every
 instruction, repeat, pass and wait boundary (0 wrong of 391 and 338 intervals); CAPTURE_ALL at PERIOD 4 with
@@ -199,7 +199,7 @@ Shared:
   values, for one input state and one reset length. The monitor's, analyzer's and meter's reset benches do not
   list BRESP and RRESP; the bus-cycle decoder's gate bench reads the FIFO count through the netlist's `stored`
   net names and stops if they are renamed.
-- Hold buffers at every synchronous input (1,761 to 3,450 per block at clock-tree repair, see the layout rows):
+- Hold buffers at every synchronous input (1,761 to 3,507 per block at clock-tree repair, see the layout rows):
   the constraints let an input change at the clock edge itself while the block's flops sit behind its clock tree
   (about 95 ps at the fast corner in the ROM reader, plus 50 ps of uncertainty). An integration whose neighbouring flops share a
   balanced tree could set a larger `-min` and save most of them; the figures here are for `-min 0`.
