@@ -186,10 +186,11 @@ gatesim_reset: gate_netlist
 # test and must pass the same lines. MUTANT_BLOCKS picks the blocks; MUTANTS="<id> ..." runs only those ids (each
 # must be in a picked block's list).
 # The meter's list has survivors not yet closed (README, known issues): it runs with MUTANT_BLOCKS=meter.
-MUTANT_BLOCKS ?= match sig
+MUTANT_BLOCKS ?= match sig busdec
 MUT_LIST_match := tests/cases/mutants.tsv
 MUT_LIST_sig   := tests/cases/mutants_sig.tsv
 MUT_LIST_meter := tests/cases/mutants_meter.tsv
+MUT_LIST_busdec := tests/cases/mutants_busdec.tsv
 MUTANTS        ?=
 mut_lists       = $(foreach blk,$(MUTANT_BLOCKS),$(or $(MUT_LIST_$(blk)),$(error mutants: no list for block $(blk))))
 # the benches of a list's rows (of the MUTANTS rows only, when given) and the MUTANTS ids a list holds
