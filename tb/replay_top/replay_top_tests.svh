@@ -824,6 +824,47 @@ task automatic test_pass_wrap();
   pull_level = wm();
 endtask
 
+// READ_ADDR writes whose byte lane 0 is not written: the field keeps its value (WSTRB honoured byte by byte, the
+// range check on the merged value), and the read-back reads the vector at that value; then a write of lane 0
+// alone moves it, the upper lanes ignored.
+task automatic expect_readback(string what, int unsigned addr, tvec_t want);
+  bit [31:0] data;
+  rd(32'(REG_READ_ADDR), data);
+  expect_value({what, ": READ_ADDR"}, data, addr);
+  rd(32'(REG_VEC_DRIVE), data);
+  expect_value({what, ": VEC_DRIVE"}, data, want.drive);
+  rd(32'(REG_VEC_OE), data);
+  expect_value({what, ": VEC_OE"}, data, want.oe);
+  rd(32'(REG_VEC_EXPECT), data);
+  expect_value({what, ": VEC_EXPECT"}, data, want.expect_bits);
+  rd(32'(REG_VEC_CARE), data);
+  expect_value({what, ": VEC_CARE"}, data, want.care);
+endtask
+
+task automatic test_readback_strobes();
+  tvec_t vecs[$];
+  bit [3:0] no_lane0[] = '{4'b0000, 4'b0010, 4'b0100, 4'b1000, 4'b1110, 4'b0110};
+  int unsigned count = (DEPTH < 16) ? DEPTH : 16;
+  int unsigned held;
+  bit [1:0] resp;
+  for (int v = 0; v < int'(count); v++) vecs.push_back(random_vec(50));
+  load_vectors(0, vecs);
+  held = rng.urange(0, count - 1);
+  wr(32'(REG_READ_ADDR), held);
+  expect_readback("full write", held, vecs[held]);
+  for (int r = 0; r < 12; r++) begin
+    int unsigned other = (held + rng.urange(1, count - 1)) % count;
+    bit [3:0] strb = no_lane0[r%no_lane0.size()];
+    axi.write_resp(32'(REG_READ_ADDR), (rng.rnd32() & 32'hFFFF_FF00) | 32'(other), strb, resp);
+    expect_value($sformatf("READ_ADDR write, WSTRB %b: BRESP", strb), resp, AXIL_OKAY);
+    expect_readback($sformatf("lane 0 not written (WSTRB %b)", strb), held, vecs[held]);
+    axi.write_resp(32'(REG_READ_ADDR), (rng.rnd32() & 32'hFFFF_FF00) | 32'(other), 4'b0001, resp);
+    expect_value("READ_ADDR write, lane 0 only: BRESP", resp, AXIL_OKAY);
+    held = other;
+    expect_readback("lane 0 only", held, vecs[held]);
+  end
+endtask
+
 task automatic run_test(string name);
   if (name != "rand_init") setup_after_reset();
   case (name)
@@ -850,6 +891,7 @@ task automatic run_test(string name);
     "period4": test_period4();
     "latency": test_latency();
     "random": test_random();
+    "readback_strobes": test_readback_strobes();
     default: begin
       $display("ERROR unknown test %s", name);
       errors++;
