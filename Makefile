@@ -186,11 +186,13 @@ gatesim_reset: gate_netlist
 # test and must pass the same lines. MUTANT_BLOCKS picks the blocks; MUTANTS="<id> ..." runs only those ids (each
 # must be in a picked block's list).
 # The meter's list has survivors not yet closed (README, known issues): it runs with MUTANT_BLOCKS=meter.
-MUTANT_BLOCKS ?= match sig busdec
+MUTANT_BLOCKS ?= match sig busdec replay romread
 MUT_LIST_match := tests/cases/mutants.tsv
 MUT_LIST_sig   := tests/cases/mutants_sig.tsv
 MUT_LIST_meter := tests/cases/mutants_meter.tsv
+MUT_LIST_replay := tests/cases/mutants_replay.tsv
 MUT_LIST_busdec := tests/cases/mutants_busdec.tsv
+MUT_LIST_romread := tests/cases/mutants_romread.tsv
 MUTANTS        ?=
 mut_lists       = $(foreach blk,$(MUTANT_BLOCKS),$(or $(MUT_LIST_$(blk)),$(error mutants: no list for block $(blk))))
 # the benches of a list's rows (of the MUTANTS rows only, when given) and the MUTANTS ids a list holds

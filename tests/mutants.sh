@@ -156,7 +156,9 @@ export -f run_one run_tests
 start=$(date +%s)
 order="edge_qualifier top top_small monitor_ctrl capture_stream comparator axil_regs skew_aligner strobe_sampler
   sig_top_c32 sig_top sig_top_c1 sig_frontend sig_gate sig_lfsr meter_top meter_top_c8 meter_top_c6 meter_top_c1
-  meter_result meter_divider meter_channel"
+  meter_result meter_divider meter_channel replay_top replay_top_w8 replay_seq replay_timing replay_compare
+  busdec_top busdec_top_f4 busdec_cycle busdec_filter busdec_frontend busdec_frontend_f8 romread_top romread_top_a11
+  romread_top_a20 romread_top_d16 romread_seq romread_sample romread_check"
 ids=$( (awk -F'\t' '$6 != "eqy" { print "base:" $6 }' "$out/list" | sort -u
   awk -F'\t' -v o="$order" 'BEGIN { n = split(o, w, " "); for (k = 1; k <= n; k++) rank[w[k]] = k }
     { print ($6 in rank ? rank[$6] : 99), $1 }' "$out/list" | sort -n -s -k1,1 | cut -d' ' -f2) )

@@ -5,19 +5,19 @@ is applied to a copy of `rtl/` and `tb/` in `$(BUILD)/mutants/<id>/`; the reposi
 no mutant is a switch in the product. The list the run reads is `tests/cases/mutants.tsv` (tab-separated: id,
 file, line, old text, new text, bench, test names, waiver reason if any); `tests/mutants.sh` is the runner.
 
-The companion blocks have lists and tables of their own, drawn and run the same way: the signature analyzer in
-`tests/cases/mutants_sig.tsv` with its table in `tests/mutants_sig.md`, the period and duty meter in
-`tests/cases/mutants_meter.tsv` with its table in `tests/mutants_meter.md`. This file describes the runner for all
-three and holds the monitor's table.
+The companion blocks have lists and tables of their own, drawn and run the same way: for block `<block>` the list
+is `tests/cases/mutants_<block>.tsv` and its table `tests/mutants_<block>.md` (`sig`, `meter`, `replay`,
+`busdec`, `romread`). This file describes the runner for all six and holds the monitor's table.
 
 ## What `make mutants` does
 
-    make mutants BUILD=<build folder> JOBS=<n> [MUTANT_BLOCKS="match sig meter"] [MUTANTS="<id> ..."]
+    make mutants BUILD=<build folder> JOBS=<n> [MUTANT_BLOCKS="<block> ..."] [MUTANTS="<id> ..."]
 
-`make mutants` runs the three lists one after the other (`MUTANT_BLOCKS` picks blocks, default all three) and
-fails if any of them fails or if a block's list is missing. `MUTANTS` runs only the named ids, in whichever lists
-hold them; an id in no list is an error. Each list's copies go to `$(BUILD)/<list name>/<id>/`: the monitor's to
-`$(BUILD)/mutants/<id>/`, the companions' to `$(BUILD)/mutants_sig/<id>/` and `$(BUILD)/mutants_meter/<id>/`.
+`make mutants` runs the lists of the picked blocks one after the other (`MUTANT_BLOCKS`, default every block but
+the meter, whose list has survivors not closed: `match sig busdec replay romread`) and fails if any of them fails
+or if a block's list is missing. `MUTANTS` runs only the named ids, in whichever lists hold them; an id in no list
+is an error. Each list's copies go to `$(BUILD)/<list name>/<id>/`: the monitor's to `$(BUILD)/mutants/<id>/`, a
+companion's to `$(BUILD)/mutants_<block>/<id>/`.
 For each list:
 
 1. Builds the unmodified benches the list names, with the Makefile's bench rule (the same binaries as
