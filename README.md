@@ -159,9 +159,10 @@ zero false STUCK or OUT_OF_RANGE with glitches of up to FILTER_LEN-1 samples.
 | check | make target | replay sequencer (`kestrel_replay`) | bus-cycle decoder (`kestrel_busdec`) | ROM dump reader (`kestrel_romread`) |
 |---|---|---|---|---|
 | unit tests | `make test` | 28 lines: sequencer with prefetch, timing generator, compare, each against its own model | 29 lines: front end (FILTER_LEN 2 and 8), cycle decoder (with RFSH falling before and after a fetch's MREQ rise, `rfsh_order`), filter/trigger, each against its own model | 13 lines: sequencer, sampler, CRC/sum unit (bitwise CRC from the definition; check value 0xCBF43926 for "123456789") |
-| top-level tests | `make test` | 52 lines at WIDTH 32 and 8: a register-file/counter chip on a tri-state bus with output delays, driven only through `o_dut_drive`/`o_dut_oe` (stuck, slow, wrong-word variants); AXI4-Stream source with TVALID gaps and sink with random and held-low TREADY; reference model checking every output every cycle | 32 lines at FILTER_LEN 2 and 4: a Z80 bus-functional model running instruction sequences (every prefix, HALT, INT, NMI, BUSRQ/BUSAK, RESET, WAIT generator, pin delays with RFSH's fall at T3 drawn apart from MREQ's rise, CLK ringing, glitches, faulty board) at 2.5, 4, 8 and 20 MHz CLK; directed fetches with RFSH one sample before MREQ's rise and one sample after it next to a FILTER_LEN-1 sample MREQ glitch (`rfsh_early`, `rfsh_glitch`); reference model of every record, counter and register | 53 lines at ADDR_W 11, 16, 20 and DATA_W 8, 16: ROM model from published read timing (access from address, CE and OE, float time, data undefined until valid), pull-ups, weak bits, stuck-low and shorted pins; cycle reference model of every beat, TKEEP, CRC, sum and event |
+| top-level tests | `make test` | 54 lines at WIDTH 32 and 8: a register-file/counter chip on a tri-state bus with output delays, driven only through `o_dut_drive`/`o_dut_oe` (stuck, slow, wrong-word variants); READ_ADDR writes without byte lane 0 (`readback_strobes`); AXI4-Stream source with TVALID gaps and sink with random and held-low TREADY; reference model checking every output every cycle | 32 lines at FILTER_LEN 2 and 4: a Z80 bus-functional model running instruction sequences (every prefix, HALT, INT, NMI, BUSRQ/BUSAK, RESET, WAIT generator, pin delays with RFSH's fall at T3 drawn apart from MREQ's rise, CLK ringing, glitches, faulty board) at 2.5, 4, 8 and 20 MHz CLK; directed fetches with RFSH one sample before MREQ's rise and one sample after it next to a FILTER_LEN-1 sample MREQ glitch (`rfsh_early`, `rfsh_glitch`); reference model of every record, counter and register | 53 lines at ADDR_W 11, 16, 20 and DATA_W 8, 16: ROM model from published read timing (access from address, CE and OE, float time, data undefined until valid), pull-ups, weak bits, stuck-low and shorted pins; cycle reference model of every beat, TKEEP, CRC, sum and event |
 | coverage | `make coverage` | line 100% (110/110), branch 100% (164/164), no exclusion; every cover point hit | line 100% (95/95), branch 100% (160/160), no exclusion; every cover point hit | line 100% (84/84), branch 100% (148/148), no exclusion; every cover point hit |
 | proofs | `make formal` | period exactly PERIOD in every state; slot order against a reference successor; pins released in the cycle after STOP or the end; the load never writes past DEPTH-1 (WIDTH 8, DEPTH 4/8, SEQ_LEN 2/3) | cycle decoder state machine (one record per strobe pair); filter and trace (stop POST_COUNT records after the trigger); records FIFO never overflows and drops exactly when full (DEPTH 4/8/256) | sequencer timing (every address exactly its programmed cycles, CE/OE never low outside a read, address stable while OE is low); packer never loses or repeats a word; FIFO never overflows |
+| mutants | `make mutants` | 30 planted faults drawn with `shuf` (`tests/mutants_replay.md`), 15 in control logic: 29 killed (rep04 by an RTL assertion, before the bench's verdict), rep02 proved equivalent with eqy, none waived; `readback_strobes` was written for the survivor rep28 after reading its line | 30 drawn (`tests/mutants_busdec.md`), 15 in control logic (the 15th by a fixed fill rule: the cap of 3 lines per file leaves 14): 29 killed (bd10 only by an RTL assertion), bd22 proved equivalent with eqy, none waived | 30 drawn (`tests/mutants_romread.md`), 15 in control logic: 28 killed (rom05, rom07, rom08, rom11, rom14, rom20, rom21 and rom29 by RTL assertions, before the bench's verdict), rom10 and rom12 proved equivalent with eqy, none waived |
 | layout | `make pnr BLOCK=...`, `make pnr_report` | to the end from a clean clone of this RTL (65 min on 2 cores), extracted parasitics: setup +430.1 ps (WC, the asynchronous inputs' bound), +467.1 ps (BC); hold +62.9 ps (WC), +5.6 ps (BC); no violating endpoint; port hold from the inputs +193.5 / +46.1 ps (WC / BC), to the outputs +262.7 / +108.7 ps; response pins' delay 52.2 to 59.2 ps, spread 7.0 ps (WC), 1.4 ps (BC); DRC 0, unrouted 0, 22,858 cells without fill (3,789 hold buffers) | to the end from a clean clone with this RTL (73 min on 2 cores of a machine running other jobs): setup +392.3 ps (WC, the bound), +449.1 ps (BC); hold +70.2 ps (WC), +8.0 ps (BC); no violating endpoint; port hold from the inputs +215.3 / +61.7 ps, to the outputs +265.9 / +108.9 ps; Z80 pins' delay 40.1 to 98.9 ps, spread 58.8 ps (WC), 26.3 ps (BC); DRC 0, unrouted 0, 14,303 cells without fill (3,696 hold buffers: 3,507 at clock-tree repair, 189 after global routing) | to the end (19 min on 2 cores): setup +410.2 ps (WC, the bound), +457.0 ps (BC); hold +87.8 ps (WC), +18.0 ps (BC); no violating endpoint; port hold from the inputs +148.1 / +33.2 ps, to the outputs +180.6 / +56.4 ps; data pins' delay 51.9 to 84.3 ps, spread 32.3 ps (WC), 12.7 ps (BC); DRC 0, unrouted 0, 7,493 cells without fill (1,777 hold buffers) |
 | gate level | `make gatesim BLOCK=... NETLIST=...` | on the routed netlist of that run: `capture_all` passed (1,280 records at PERIOD 4, none dropped; 170,484 checks, 0 errors); reset check 2,608 checks, 0 errors | on the routed netlist: `cycles_20m` passed (0 missed and 0 false of 860 bus cycles, record latency 3 cycles); reset check 430 checks, 0 errors | on the routed netlist: `pulsed` passed (0 wrong bytes, none lost or repeated, CRC equal to the model's, every address step exact); reset check 1,156 checks, 0 errors (a first run on a synthesis netlist found TKEEP and TLAST unknown after reset; the packer now resets them) |
 
@@ -220,6 +221,12 @@ Shared:
   the new blocks' unit benches repeat their clock and reset boilerplate.
 - Saturation of the 32-bit counters of every block is not reached in simulation (2^32 events); only increments,
   clears and, where narrow, saturation are checked.
+- Mutant candidates leave out each block's top level, and the replay sequencer's holds logic (the FAIL pulse, the
+  event vector, `o_running` and `o_fail`), the decoder's one statement (`cnt_valid`); no mutant stands there.
+- eqy's `sat` strategy (the monitor's m07, m15, m26, the replay sequencer's rep02, the decoder's bd22): a pass
+  rests on its induction step, which starts from any state that matches; its base case gave no counterexample
+  even for a plainly non-equivalent fault on the ROM reader's harnesses, so a `sat` FAIL is an unproven step, not
+  a trace from reset. The ROM reader's two proofs use the `sby` strategy (k-induction with smtbmc) instead.
 
 Monitor:
 - The hold closure of the routed run rests on a 10 ps hold margin and an 80 ps uncertainty on the SRAM macro's
@@ -290,6 +297,9 @@ Vector replay sequencer:
   no concurrent SVA counterpart in the RTL; `a_slot_order` uses the unit's own successor function.
 - Unit benches run at WIDTH 32 only; the vector memory, records and register file have no unit bench; loading
   takes five cycles per vector; the chip model's delays are the bench's own figures, not a data sheet's.
+- The compare unit bench checks the first-fail outputs only while a fail is latched, and the top-level bench reads
+  FIRST_FAIL_* only where a test reads them; mutant rep23 (FIRST_FAIL_BITS reset non-zero) escaped its first test
+  and is killed by `replay_top_rand_init`.
 - The specification gives the cycle in which the current-vector stamp is cleared in two ways (the RTL clears it at
   the start pulse, three cycles after RUN).
 
@@ -316,6 +326,10 @@ Bus-cycle decoder:
   FETCH record carries 0xFF instead of the opcode (type, address and counts right). The specification's data
   condition ("Z80 bus timing") asks DATA_OFFSET 6 at FILTER_LEN 4; `busdec_top_f4_rfsh_glitch_offset6` runs it and
   passes. So the glitch rule's "data unchanged" holds at the reset DATA_OFFSET for FILTER_LEN 2 only.
+- Mutant bd10 (the FIFO read pointer stepped a cycle late) is killed only by the RTL assertion
+  `a_pointers_match_count`: the stream differs only after two records written in consecutive cycles into an
+  empty FIFO with an empty stream buffer, which no top-level run produced. The cycle unit bench never restarts a
+  stopped CLK with a falling edge (bd07 is killed at top level).
 
 ROM dump reader:
 - After ABORT no TLAST follows; a beat already offered stays until taken, so a sink that never takes it keeps the
@@ -328,3 +342,8 @@ ROM dump reader:
   (k-induction with helpers won every one).
 - The whole chip is read only at ADDR_W 11; ADDR_W 20 with DATA_W 16 and AXIL_ADDR_W other than 8 are not run;
   the ROM timing grades are one part's data sheet (AT27C256R, "AC Characteristics for Read Operation").
+- Mutants: rom10's equivalence is proven under the harness's assumption of the sequencer's strobe pattern (a
+  sample that is not its read's first follows a sample), which is not proven itself (it rests on the specification
+  and the sequencer's assertions); rom21 (the lane register without reset) changes no output and is killed only by
+  the RTL assertion `a_lane_range` on seeds whose random initial value breaks it (seed 3 of `romread_seq_random`),
+  and at DATA_W 8 nothing can see it.
