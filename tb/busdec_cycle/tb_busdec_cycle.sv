@@ -126,6 +126,34 @@ module tb_busdec_cycle;
     return value;
   endfunction
 
+  // an M1 cycle (fetch, or acknowledge with its automatic wait states) from T1 up to its last Tw, leaving the
+  // strobes asserted for the low half of T2 or the last Tw
+  function automatic void m1_strobes(inout pins_t strobes, input bit is_inta, input int unsigned wait_count,
+                                     input bit [DATA_W-1:0] data);
+    strobes.m1 = 1;
+    half(strobes, 1, data);
+    if (!is_inta) begin
+      strobes.mreq = 1;
+      strobes.rd   = 1;
+    end
+    half(strobes, 0, data);
+    half(strobes, 1, data);
+    if (is_inta) begin
+      // two automatic wait states; IORQ inside them
+      half(strobes, 0, data);
+      half(strobes, 1, data);
+      strobes.iorq = 1;
+      half(strobes, 0, data);
+      half(strobes, 1, data);
+    end
+    for (int w = 0; w < int'(wait_count); w++) begin
+      strobes.wait_req = 1;
+      half(strobes, 0, data);
+      strobes.wait_req = 0;
+      half(strobes, 1, data);
+    end
+  endfunction
+
   function automatic void m_cycle(cycle_type_e kind, int unsigned wait_count);
     pins_t base;
     pins_t strobes;
@@ -138,28 +166,7 @@ module tb_busdec_cycle;
     strobes = base;
     case (kind)
       TYPE_FETCH, TYPE_INTA: begin
-        strobes.m1 = 1;
-        half(strobes, 1, data);
-        if (kind == TYPE_FETCH) begin
-          strobes.mreq = 1;
-          strobes.rd   = 1;
-        end
-        half(strobes, 0, data);
-        half(strobes, 1, data);
-        if (kind == TYPE_INTA) begin
-          // two automatic wait states; IORQ inside them
-          half(strobes, 0, data);
-          half(strobes, 1, data);
-          strobes.iorq = 1;
-          half(strobes, 0, data);
-          half(strobes, 1, data);
-        end
-        for (int w = 0; w < int'(wait_count); w++) begin
-          strobes.wait_req = 1;
-          half(strobes, 0, data);
-          strobes.wait_req = 0;
-          half(strobes, 1, data);
-        end
+        m1_strobes(strobes, kind == TYPE_INTA, wait_count, data);
         half(strobes, 0, data);
         // refresh: T3, T4
         base.addr = ADDR_W'(rng.rnd32());
@@ -226,28 +233,7 @@ module tb_busdec_cycle;
     base = idle_bus(ADDR_W'(rng.rnd32()));
     data = DATA_W'(rng.rnd32());
     strobes = base;
-    strobes.m1 = 1;
-    half(strobes, 1, data);  // T1
-    if (!is_inta) begin
-      strobes.mreq = 1;
-      strobes.rd   = 1;
-    end
-    half(strobes, 0, data);
-    half(strobes, 1, data);  // T2
-    if (is_inta) begin
-      // two automatic wait states; IORQ inside them
-      half(strobes, 0, data);
-      half(strobes, 1, data);
-      strobes.iorq = 1;
-      half(strobes, 0, data);
-      half(strobes, 1, data);
-    end
-    for (int w = 0; w < int'(wait_count); w++) begin
-      strobes.wait_req = 1;
-      half(strobes, 0, data);
-      strobes.wait_req = 0;
-      half(strobes, 1, data);
-    end
+    m1_strobes(strobes, is_inta, wait_count, data);
     if (late) begin
       half(strobes, 0, data);
     end else begin
