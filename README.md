@@ -53,10 +53,11 @@ The test command (what CI runs):
 
     make lint elab test formal coverage mutants
 
-The whole command took 34 min in `.ci/run` on a clean clone with an empty HOME, on an 8-core machine that two
-layouts shared throughout: lint and elaboration of the six blocks, 705 test lines (705 passed, 0 failed), 90
-proof tasks (all PASS), coverage (every bench rebuilt, every line rerun), 60 mutants (monitor 318 s, signature
-analyzer 126 s).
+The whole command took 78 min in `.ci/run` on a clean clone with an empty HOME, on an 8-core machine running
+nothing else: lint and elaboration of the six blocks, 714 test lines (713 passed, 0 failed, and the one line of
+the known-issues list failing as listed), 90 proof tasks (all PASS), coverage (every bench rebuilt, every line
+rerun), 150 mutants (monitor 517 s, signature analyzer 233 s, bus-cycle decoder 257 s, replay sequencer 879 s,
+ROM reader 696 s).
 
 - `make lint`: Verilator `-Wall` and slang on each block (`BLOCKS`, default `match sig meter replay busdec
   romread`), and Verible's format check on every `.sv` file.
@@ -213,9 +214,9 @@ Shared:
   call made while the DUT is held in reset is lost, so benches call `abort()` at reset.
 - Coverage counts Verilator's points only: continuous assignments and pure wiring carry no line point. A cover
   point counts as hit when any of its instances in any bench hits it.
-- CI time: 34 min for the test command (above the half-hour aim), most of it in building every bench twice
-  (for `make test` and for `make coverage`) and the two mutant runs; measured on a machine that two layouts
-  shared, not on an idle one.
+- CI time: 78 min for the test command, well above the half-hour aim: most of it is building every bench twice
+  (for `make test` and for `make coverage`) and the five mutant runs (43 min of the 78; each mutant rebuilds its
+  bench, about 4 minutes for a top-level bench).
 - Repeated text: the six register files and the tops repeat the AXI4-Lite port list and the connections of the
   slave-port instance (ports, not logic); each gate-level file list repeats its bench's list without the RTL;
   the new blocks' unit benches repeat their clock and reset boilerplate.
@@ -325,7 +326,8 @@ Bus-cycle decoder:
   glitch right after a fetch's MREQ rise moves the data sample point past the read data's 1-sample hold, and the
   FETCH record carries 0xFF instead of the opcode (type, address and counts right). The specification's data
   condition ("Z80 bus timing") asks DATA_OFFSET 6 at FILTER_LEN 4; `busdec_top_f4_rfsh_glitch_offset6` runs it and
-  passes. So the glitch rule's "data unchanged" holds at the reset DATA_OFFSET for FILTER_LEN 2 only.
+  passes. So at the reset DATA_OFFSET the glitch rule's "data unchanged" holds at FILTER_LEN 2 only, and there only
+  for read data held into the first pin sample with the strobe released.
 - Mutant bd10 (the FIFO read pointer stepped a cycle late) is killed only by the RTL assertion
   `a_pointers_match_count`: the stream differs only after two records written in consecutive cycles into an
   empty FIFO with an empty stream buffer, which no top-level run produced. The cycle unit bench never restarts a
